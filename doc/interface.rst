@@ -1,0 +1,889 @@
+.. ============================================================================
+.. interface.rst : Violet-PWM interface specification
+.. ============================================================================
+
+=====================================
+Violet-PWM Interface Specification
+=====================================
+
+1 Design
+========
+
+Violet-PWM locks the carriers of NPH local half-bridge phases to a master
+carrier that is distributed over a daisy chain of modules, and interleaves up
+to 32 phases across the chain. A master sends a Manchester-coded SYNC frame on
+the link every M carrier periods. The leading edge of the frame marks the
+master's carrier zero. Each module timestamps that edge to a fine step,
+subtracts the accumulated link delay carried in the frame, and steers its own
+reference carrier with a PI loop. Each local phase runs a carrier whose valley
+is the reference valley plus an offset, and the gate edges are placed with a
+coarse strobe and a fine delay code.
+
+The block runs in one clock domain (``clk_i``, 480 MHz). A coarse step is one
+clock cycle (2.083 ns). A fine step is 1/2^FINE_W of a coarse step (65.1 ps at
+FINE_W = 5). Between frames only the coarse counter, the link samplers and the
+gate edge comparators are clocked.
+
+1.1 Build parameters
+--------------------
+
+The build is selected by two macros. The shipped build is NPH = 4 and
+FINE_W = 5, and the other values are test builds.
+
+.. table:: Build parameters
+
+   ============  ===========  =========  ==========================================
+   Macro         Values       Default    Derived
+   ============  ===========  =========  ==========================================
+   VP_NPH        1, 4, 8      4          NLEG = 2·NPH gate legs
+   VP_FINE_W     4, 5, 6      5          COARSE_W = 32 − FINE_W,
+                                         PERIOD_INT_W = 13 + FINE_W
+   ============  ===========  =========  ==========================================
+
+1.2 Time
+--------
+
+Every time inside the block is a count of fine steps on one free-running local
+time base, 32 bits wide at every FINE_W, and two times are compared by their
+difference modulo 2^32 read as a signed number. The coarse counter is
+COARSE_W bits wide. It reads 0 in the first cycle after reset and advances by
+one every cycle. Cycle n is the clock period that begins with the rising edge
+at which the coarse counter takes the value n, and the fine time
+n·2^FINE_W + f names the instant f fine steps after that edge.
+
+The period word P is PERIOD_INT_W integer bits and 24 fraction bits, in fine
+steps per carrier period (42 bits at FINE_W = 5). PERIOD_INT_W allows carrier
+periods up to 8,191 cycles, which covers 100 kHz at every FINE_W.
+
+2 Ports
+=======
+
+All ports are synchronous to ``clk_i`` except ``rst_ni``, ``up_rx_i``,
+``dn_rx_i`` and ``fault_i``. Port widths scale with NPH and FINE_W as listed.
+
+.. table:: Top-level ports of vp_top
+
+   ======================  =====  =================  ===========================================
+   Port                    Dir    Width              Description
+   ======================  =====  =================  ===========================================
+   clk_i                   in     1                  480 MHz clock
+   rst_ni                  in     1                  active-low reset, asserted asynchronously,
+                                                     released synchronously to clk_i
+   test_en_i               in     1                  forces every clock gate open
+   paddr_i                 in     12                 APB4 address (byte address)
+   psel_i                  in     1                  APB4 select
+   penable_i               in     1                  APB4 enable
+   pwrite_i                in     1                  APB4 write
+   pwdata_i                in     32                 APB4 write data
+   pstrb_i                 in     4                  APB4 byte strobes
+   pprot_i                 in     3                  APB4 protection, ignored
+   prdata_o                out    32                 APB4 read data
+   pready_o                out    1                  APB4 ready
+   pslverr_o               out    1                  APB4 slave error
+   irq_o                   out    1                  level interrupt (section 11)
+   s_axis_tvalid_i         in     1                  duty stream valid
+   s_axis_tready_o         out    1                  duty stream ready
+   s_axis_tdata_i          in     24                 [15:0] duty, [23:16] local phase index
+   up_rx_i                 in     1                  upstream line in (asynchronous)
+   up_rx_en_o              out    1                  upstream receiver front-end enable
+   up_tdc_valid_i          in     1                  upstream TDC report valid
+   up_tdc_code_i           in     FINE_W             upstream TDC code
+   up_tx_o                 out    1                  upstream line out (calibration responses)
+   dn_tx_o                 out    1                  downstream line out (forwarded frames)
+   dn_rx_i                 in     1                  downstream line in (asynchronous)
+   dn_rx_en_o              out    1                  downstream receiver front-end enable
+   dn_tdc_valid_i          in     1                  downstream TDC report valid
+   dn_tdc_code_i           in     FINE_W             downstream TDC code
+   gate_strobe_o           out    NLEG               delay-line strobe per leg
+   gate_fine_o             out    NLEG·FINE_W        fine code per leg, leg l in
+                                                     bits [l·FINE_W +: FINE_W]
+   gate_level_o            out    NLEG               new gate level per leg
+   fault_i                 in     NPH                fault comparator per phase (asynchronous)
+   ======================  =====  =================  ===========================================
+
+Leg 2·i is the high side of local phase i and leg 2·i + 1 is its low side.
+
+3 Analog interfaces
+===================
+
+3.1 TDC
+-------
+
+Each receiver has a TDC that reports every rising transition of its line
+while its enable is high. For a rising transition at fine time n·2^FINE_W + c
+(inside cycle n), ``tdc_valid_i`` is high in cycle n + TDC_LATENCY and
+``tdc_code_i`` holds c in that cycle. TDC_LATENCY is 2. Two reports are
+always at least 12 cycles apart because rising transitions are at least two
+chips apart. The TDC sends no report while the enable is low.
+
+The line sampler sees the same transition at the clock edge that ends cycle
+n, except inside its aperture. A transition within the aperture after the
+edge that starts cycle n (code near 0) can be taken at that edge, one cycle
+early. A transition within the aperture before the edge that ends cycle n
+(code near 2^FINE_W − 1) can be missed there and taken one cycle late. The
+receiver pairs the frame's leading edge with the TDC report that lies within
+one cycle either way of the nominal relation, and takes both the coarse count
+and the code from the TDC side, so the timestamp of a transition at the coarse
+wrap is correct to one fine step whichever way the sampler resolves it. The
+timestamp is the concatenation of the coarse count of cycle n and the code,
+with no adder.
+
+A leading edge that has no TDC report inside the pairing tolerance is counted
+in TDC_MISS_CNT, raises TDC_MISS, and its frame is rejected.
+
+3.2 Delay-line cells
+--------------------
+
+Each leg drives one delay-line cell through ``gate_strobe_o``,
+``gate_fine_o`` and ``gate_level_o``. The cell samples the three at every
+rising clock edge. When it samples the strobe high it drives the gate to the
+sampled level after a delay of the sampled fine code in fine steps. A gate edge
+at fine time t = C·2^FINE_W + f is therefore driven in cycle C − 1 with the
+strobe high, fine code f and the new level, and takes effect f fine steps after
+the edge that starts cycle C.
+
+At most one edge per leg can be sent per cycle. Every on-time and off-time of
+a leg is at least two coarse steps, which the minimum pulse rule of section
+10.4 guarantees.
+
+4 Link
+======
+
+4.1 Line code
+-------------
+
+The link runs at 40 Mb/s, Manchester coded at 80 Mchip/s, so one chip lasts
+exactly six cycles of a 480 MHz clock and one bit twelve. Bit 1 is sent as a
+high chip followed by a low chip, and bit 0 as a low chip followed by a high
+chip. The idle line is low. Every frame begins with bit 1, so its first
+rising transition opens the first chip, and this leading edge marks the
+sender's carrier zero for SYNC frames. After the last chip the line returns
+low. Frames are separated by at least MIN_GAP_BITS = 2 bit times of idle line.
+
+A chip pair with no transition at mid-bit is a code violation. A line that
+stays low in the middle of a frame (a truncated frame) is a code violation.
+
+4.2 Frame format
+----------------
+
+Each frame is a sequence of fields sent most significant bit first, in the
+order of the table below. The field widths are fixed, and the type decides
+which payload fields are present.
+
+.. table:: Frame fields
+
+   ==============  ====  =====================  ===============================================
+   Field           Bits  Present in             Meaning
+   ==============  ====  =====================  ===============================================
+   preamble        4     all                    4'b1011
+   type            2     all                    0 SYNC, 1 CAL_REQ, 2 CAL_RESP, 3 reserved
+   flags           2     all                    [1] CORR_VALID, [0] CAL_FOLLOWS (SYNC only,
+                                                zero in calibration frames and ignored there)
+   sequence        8     all                    SYNC: frame sequence, +1 per frame.
+                                                CAL_REQ and CAL_RESP: exchange tag
+   active count    6     SYNC                   N in force at this frame's own boundary, 1..32
+   command         16    SYNC                   [15] valid, [14] reserved (0), [13:8] new N,
+                                                [7:0] apply-at sequence
+   correction      24    SYNC, CAL_RESP         SYNC: accumulated hop delay and residence.
+                                                CAL_RESP: turnaround. Unsigned, in units of
+                                                2^-7 coarse step (16.3 ps)
+   CRC             16    all                    CRC-16/CCITT of type through the last payload
+                                                field
+   ==============  ====  =====================  ===============================================
+
+A SYNC frame is 78 bits (1.95 µs), a CAL_REQ 32 bits and a CAL_RESP 56 bits.
+
+The CRC uses the polynomial x^16 + x^12 + x^5 + 1 (0x1021) with initial value
+0xFFFF, no reflection and no final inversion (the check value of the ASCII
+string "123456789" is 0x29B1). It is computed over the bits from the first
+bit of the type field to the last payload bit, in the order sent, and is sent
+most significant bit first.
+
+A frame is malformed if its preamble differs from 4'b1011, its type is 3, or a
+SYNC frame carries an active count outside 1..32 or a valid command whose new
+N is outside 1..32. A malformed frame is treated like a code violation.
+
+4.3 Receiver
+------------
+
+Each receiver passes its line through a two-flop synchronizer, samples it at
+six samples per chip and aligns its chip boundaries on the leading edge. It
+realigns on every mid-bit transition, which holds the decode over a whole
+frame at ±200 ppm between sender and receiver with 200 ps RMS edge jitter.
+It decodes the three frame types, checks the CRC and reports each frame once,
+at its end, with the leading-edge timestamp. A frame is CRC-valid when its
+CRC matches, it has no code violation, it is not malformed and its leading
+edge was paired with a TDC report.
+
+The receiver accepts a new leading edge from the end of the MIN_GAP_BITS gap
+after the previous frame's last chip. It does not respond to a rising
+transition that comes while its enable is low, and when the enable rises in
+the middle of a frame the partial frame is rejected as a code violation.
+
+Each rejected frame raises exactly one error, in this order of precedence:
+TDC_MISS (no TDC report), CODE_ERR (code violation, truncation or malformed),
+CRC_ERR (CRC mismatch). Each has a 16-bit saturating counter and an event.
+
+5 Sync window and state machine
+===============================
+
+5.1 States
+----------
+
+The sync state machine has five states. The table gives what each state
+does and where it goes.
+
+.. table:: Sync states
+
+   ==========  =============  ======================  ======  ==================================
+   State       Receiver       Servo                   Gates   Leaves on
+   ==========  =============  ======================  ======  ==================================
+   OFF         off            reset to P_NOM, I = 0   off     CTRL.EN set: ACQUIRE
+   ACQUIRE     always on      phase step on the       off     LOCK_COUNT consecutive accepted
+                              first frame, then       (forced) frames with CORR_VALID and
+                              acquire gains                   \|e\| < LOCK_THRESH: TRACK, locked.
+                                                              HOLDOVER_LIMIT consecutive misses:
+                                                              LOS
+   TRACK       windowed       track gains             on      a window without update: HOLDOVER
+   HOLDOVER    windowed,      held, P = P_NOM + I     on      a window with update: TRACK.
+               W grows                                        HOLDOVER_LIMIT consecutive windows
+                                                              without update: LOS
+   LOS         always on      held                    off     any CRC-valid SYNC frame: ACQUIRE,
+                                                      (forced) and that frame takes the step
+   ==========  =============  ======================  ======  ==================================
+
+Clearing CTRL.EN moves every state to OFF in the next cycle. The LOCKED
+status bit is set on the move from ACQUIRE to TRACK and cleared on entry to
+LOS or OFF. Entry to TRACK from ACQUIRE raises LOCK, entry to HOLDOVER raises
+HOLDOVER and entry to LOS raises LOS.
+
+5.2 Window
+----------
+
+In ACQUIRE after the first step, in TRACK and in HOLDOVER, every local frame
+boundary s has one window. Its prediction is pred = Zf(s) + A, where Zf(s) is
+the fine time of boundary s on the reference carrier and A is the arrival
+offset learned from the last accepted frame (A = ts − Zf of that frame's
+boundary). The window is the inclusive interval [pred − W_eff, pred + W_eff].
+W_eff is WIN.W after an accepted frame and grows by WIN_GROW.W after every
+window without update, saturating at 2^20 − 1.
+
+The window unit processes the windows of successive boundaries one at a time,
+in sequence order. When a window is started, the expected sequence s and Zf(s)
+are latched, and the decision at the end of the window uses the latched
+values, even when the local sequence counter has meanwhile passed the next
+boundary.
+
+``up_rx_en_o`` rises GUARD cycles before the cycle that holds pred − W_eff.
+If no leading edge has been seen, it falls RX_HOLD = 8 cycles after the cycle
+that holds pred + W_eff, so that an edge on the closing boundary is still
+timestamped. If a leading edge has been seen, it stays high until that frame
+has been reported and, when the frame is a CRC-valid SYNC frame with
+CAL_FOLLOWS set, until the CAL_REQ that follows has been reported or
+CAL_HOLD_CYCLES = 1024 cycles have passed. In ACQUIRE, LOS and while a
+calibration response is being sent the enable stays high.
+
+A frame is accepted when it is a CRC-valid SYNC frame whose timestamp lies in
+the window, boundaries included. Acceptance is decided from the timestamp
+alone when the frame is reported. Any other SYNC frame reported while the
+window is open or its hold runs is rejected; a CRC-valid one outside the
+window raises WIN_REJ and counts in WINREJ_CNT. Every window ends with exactly
+one outcome:
+
+* update: an accepted frame with CORR_VALID set,
+* no update: an accepted frame with CORR_VALID clear, or
+* miss: no accepted frame by the end of the hold. A miss raises MISS and
+  counts in MISS_CNT.
+
+In TRACK an outcome without update moves to HOLDOVER. In HOLDOVER an update
+moves to TRACK. HOLDOVER_LIMIT consecutive outcomes without update (misses
+and frames without CORR_VALID together) move TRACK or HOLDOVER to LOS. In
+ACQUIRE a miss resets the lock count and HOLDOVER_LIMIT consecutive misses
+move it to LOS.
+
+The prediction for boundary s is known once the time base has computed Zf(s),
+one period before the boundary. The window therefore opens on time when
+GUARD·2^FINE_W + W_eff − A ≤ T + 16·2^FINE_W, where T is the carrier period
+in fine steps. When this rule is broken the receiver is enabled as soon as
+the prediction is known.
+
+5.3 Acquisition
+---------------
+
+In ACQUIRE and LOS the receiver stays on and no window applies before the
+step. The first CRC-valid SYNC frame takes the phase step (section 6.3). The
+boundary it is referred to is the most recent local frame boundary before the
+frame is reported, whatever its distance, and the local sequence counter
+takes the frame's sequence for that boundary. After the step, windows run as
+in TRACK with the receiver held on, and every accepted frame drives the loop
+with the acquire gains.
+
+Before the block is locked, accepted frames drive the loop whether CORR_VALID
+is set or not, because a correction that lacks a hop delay is a constant that
+shifts the phase but not the frequency. A frame whose CORR_VALID differs from
+the frame that took the step takes a new step. Only frames with CORR_VALID
+set count toward LOCK_COUNT.
+
+FREQ_SETTLED is set when LOCK_COUNT consecutive accepted frames, with
+CORR_VALID set or not, have had \|e_k − e_(k−1)\| < LOCK_THRESH, and is
+cleared with LOCKED.
+
+5.4 Sequence tracking
+---------------------
+
+A window's frame whose sequence differs from the latched expected sequence is
+a sequence jump. The frame is accepted, SEQ_JUMP is raised and counted in
+SEQJUMP_CNT, a pending phase-count command is dropped with CMD_DROP, and the
+local sequence counter takes the received sequence plus the number of local
+frame boundaries passed since the latched boundary. The same rule sets the
+counter when a step is taken. Sequence jumps are not counted before the
+first step.
+
+6 Servo
+=======
+
+6.1 Update
+----------
+
+The servo runs once per window outcome and once per step. It converts the
+frame's correction to local time, forms the phase error, and updates the
+integrator I, the period word P and the frequency estimate y. All values are
+two's complement. Shifts of signed values are arithmetic and round toward
+minus infinity unless stated.
+
+.. table:: Servo arithmetic
+
+   ====  ====================================================================
+   Step  Operation
+   ====  ====================================================================
+   1     c_loc = corr + (((corr >> 6) · y) >>> 22), in 2^-7 coarse steps
+   2     c_f = (c_loc + 2^(6 − FINE_W)) >> (7 − FINE_W), in fine steps
+   3     e_full = (ts − c_f) − Zf, 32-bit signed
+   4     e = e_full saturated to 18 bits signed
+   5     term_i = (KI.MANT · e) shifted left by 24 − KI.SHIFT (right when
+         negative), saturated to 48 bits signed
+   6     I = clamp(I + term_i, −I_MAX, +I_MAX)
+   7     term_p = (KP.MANT · e) shifted the same way with KP.SHIFT
+   8     P = P_NOM + I + term_p, clamped to 0 .. 2^PERIOD_W − 1
+   9     y = ((I >>> 14) saturated to 18 bits · RECIP.MANT) >>> RECIP.SHIFT,
+         saturated to 18 bits signed
+   ====  ====================================================================
+
+I is held in P units (24 fraction bits) and is at most 31 bits in magnitude,
+because I_MAX is 31 bits. y is the frequency estimate I / P_NOM with an LSB of
+2^-28. RECIP is programmed as round(2^(18 + RECIP.SHIFT) / P_NOM_INT).
+
+The acquire gains apply in ACQUIRE, the track gains in TRACK. A window
+without update in TRACK or HOLDOVER, and every window in LOS, sets
+P = P_NOM + I and leaves I and y unchanged. The phase error e_full is
+published in PHASE_ERR at every update.
+
+An update takes at most SERVO_MAX_CYCLES = 64 cycles from the window decision
+to the staged period word, against at least 1,000 cycles between frames at
+2 MHz and M = 2. The time base takes the staged word at its next reference
+commit point (section 7.2), so a word staged after a commit point is applied
+at the following valley and never in the middle of a period.
+
+6.2 Loop model
+--------------
+
+The loop is modelled per frame with states e_k (phase error of frame k, fine
+steps), I_k (integrator, fine steps per period) and u_(k−1) (the previous
+correction). With Kp = KP.MANT·2^-KP.SHIFT and Ki = KI.MANT·2^-KI.SHIFT,
+δ the master period minus P_NOM in local fine steps, and d the number of
+periods of a frame interval that still run with the previous word:
+
+.. code-block:: text
+
+   I_(k+1) = I_k + Ki·e_k
+   u_k     = I_(k+1) + Kp·e_k
+   e_(k+1) = e_k − (M − d)·(u_k − δ) − d·(u_(k−1) − δ)
+
+d is the number of reference periods from the frame boundary to the first
+reference commit point after the servo result, that is
+ceil((A + 78·12 + 16 + 64 + REF_LEAD) / T_cycles) with A in cycles. The
+verification plan's dlsim script builds the state-space form of this model.
+
+Track gains must keep the two slowest closed-loop poles of this model at a
+magnitude of at least 1 − 1/16 per frame. The third pole comes from the
+one-frame delay of u and is close to 0. The reset gains meet this at M = 16 and 1 MHz.
+The acquire gains are not bounded.
+
+6.3 Phase step
+--------------
+
+The step is computed from the full 32-bit e_full of steps 1 to 3, never from
+the saturated e. The reference carrier and every time derived from it move by
+e_full fine steps, the fraction of Z is kept, and I, P and y are unchanged.
+A negative step can leave the next valley in the past. The time base then
+advances period by period, at most one period every two cycles, until the next
+valley lies in the future, and these periods produce no gate edges. The
+arrival offset A becomes c_f.
+
+7 Time base and carriers
+========================
+
+7.1 Reference carrier
+---------------------
+
+The reference carrier valley Z(k) is a 56-bit fine time with 24 fraction
+bits. Z(k+1) = Z(k) + P(k), added once per period in a 24-bit and a 32-bit
+slice. The valley occurs at the fine time of the integer part of Z(k). Every M
+valleys is a frame boundary (M = FRAME.M, 0 meaning 256), which advances the
+8-bit local sequence counter, so sequences, commands and windows keep running
+in holdover. The period index counts 0 .. M − 1 and is 0 in the period that
+starts at a boundary. After reset and in OFF the reference carrier runs at
+P_NOM from Z(0) = 0 with sequence 0.
+
+7.2 Commit points
+-----------------
+
+The reference commit point of valley Z(k) is the clock edge that ends the
+cycle REF_LEAD = 48 cycles before the cycle that holds Z(k). There the time
+base samples the staged period word as P(k), and the planner computes the
+offsets of period k + 1.
+
+The commit point of phase i for its valley V_i(k) is the edge that ends the
+cycle COMMIT_LEAD = 32 cycles before the cycle that holds V_i(k). There the
+duty, carrier mode, dead times and minimum pulse of the phase are sampled, and
+the period's edges are computed before the valley. A value written at that
+same edge is not sampled and applies from the next commit point.
+
+COMMIT_LEAD covers the case in which all NPH = 8 phases commit in the same
+cycle on the shared multiplier.
+
+7.3 Phase carriers
+------------------
+
+Phase i has its valley k at V_i(k) = int(Z(k)) + off_i(k), with
+0 ≤ off_i(k) < T, and its period k runs from V_i(k) to V_i(k+1). Its length
+is T_i(k) = V_i(k+1) − V_i(k), which includes any offset step. The shadow
+registers of a phase (duty, mode, dead times, minimum pulse, offset) load
+only at the phase's valley.
+
+8 Planner
+=========
+
+8.1 Active phases
+-----------------
+
+Local phase i has the global index g = PHASE_CFG.BASE + i and is active when
+g < N. Its target offset is round(g·T/N), where T is int(P(k)). The quotient
+T/N is formed with a constant table of round(2^30/N), so the target differs
+from the exact value by less than half a fine step, and by exactly half a
+fine step only when g·T/N lies halfway between two fine steps. Targets are
+recomputed whenever N or int(P) changes, also during a re-spread.
+
+N is 0 after reset, so no phase is active until a frame has been accepted.
+In ACQUIRE, N takes each accepted frame's active count at once, and every
+active phase sits at its target.
+
+8.2 Phase-count commands
+------------------------
+
+A valid command (new N at sequence S) in an accepted frame is armed. A repeat
+of the pending command changes nothing, and a different one replaces it. The
+command applies at the local frame boundary at which the local sequence
+counter becomes S and raises CMD_APPLY, also when frame S itself is late or
+missed and in holdover. If (S − local sequence) modulo 256 is 0 or at least
+128 when the command is armed, S has passed and the command applies at the
+next local boundary with CMD_LATE. A sequence jump drops a pending command
+with CMD_DROP before the jump frame's own command is armed.
+
+The active count of each accepted frame is the N in force at that frame's own
+boundary. It is compared with the local N that was in force at the latched
+boundary of its window. On a mismatch that no pending command explains, the
+frame's active count applies at the next local boundary as a command does,
+with CMD_LATE. This recovers a module that missed a command.
+
+8.3 Re-spread
+-------------
+
+When N changes from N_old to N_new at reference period k_a (the first period
+of the boundary), phases that become inactive finish the pulse in progress
+and stop at their next valley. Phases that stay active move toward their new
+targets by exactly T >> 6 fine steps per period, in a straight line that
+never wraps through T, and land on the target with the last, shorter step.
+The offset of period k + 1 is computed at the reference commit point of
+period k. Newly added phases start at their own targets in period
+k_a + D, with
+
+.. code-block:: text
+
+   D = ((64 · (min(N_old, N_new) − 1) · |R(N_new) − R(N_old)|) >> 30) + 2 + D_rest
+   R(n) = round(2^30 / n)
+
+where D_rest is the number of periods still to wait before the start of the
+phases of a re-spread that is still in progress, or 0. Phases of the earlier
+re-spread that have not started yet start with the new ones. Every module
+computes D from N_old and N_new alone, so the starts agree across the chain.
+A change from 8 to 3 has no added phases and completes within 27 periods.
+
+A backward offset step shortens a period by up to T/64. At duties whose off
+time is under T/64 plus the dead time plus the minimum pulse, the clamp of
+section 10.3 merges the pulse with the next one instead of truncating it.
+
+9 Duty stream
+=============
+
+``s_axis_tready_o`` is low while ``rst_ni`` is low and in the first cycle
+after release, and high in every later cycle. Every beat is accepted. A beat
+writes the staged duty of phase ``tdata[23:16]``, and a later beat overwrites
+an earlier one. A beat whose phase index is NPH or more is dropped and raises
+AXIS_ERR. The duty is an unsigned fraction of the period, D = tdata[15:0] /
+65536. The staged duty of every phase is 0 after reset. A beat accepted at a
+phase's commit point applies from the next commit point.
+
+10 Modulator and gate outputs
+=============================
+
+10.1 Edges of a period
+----------------------
+
+For phase i and its period k, with valley V, next valley V', T_i = V' − V,
+T = int(P(k)) and the staged duty d sampled at the commit point, the nominal
+pulse width is W = (d·T + 2^15) >> 16. The nominal pulse is [rise, fall) with
+
+* triangle mode: rise = V + ((T_i − W) >> 1), fall = rise + W,
+* sawtooth mode: rise = V, fall = V + W.
+
+The modulator works on the switch command s, which is high during the pulse.
+A rising s at time r turns the low side off at r and the high side on at
+r + DT_H. A falling s at time f turns the high side off at f and the low side
+on at f + DT_L. Dead times below one coarse step are taken as one coarse step,
+so complementary edges never fall in the same cycle.
+
+10.2 Per-leg clamps
+-------------------
+
+MINP = max(MIN_PULSE, 2^(FINE_W+1)) is the minimum on-time of a leg. Each
+phase carries from period to period whether s is high at the valley (s_V) and
+the time f_prev at which s last fell. A period is clamped as follows, in this
+order:
+
+1. 0 % when W < DT_H + MINP. s is low for the whole period. If s_V is high, s
+   falls at V.
+2. 100 % when the off-time is under DT_L + MINP. The off-time is T_i − W, and
+   in triangle mode with s_V low it is also rise − f_prev when that is
+   smaller (the off-time across the valley, including any offset step). s is
+   high for the whole period. If s_V is low, s rises at
+   r = max(V, f_prev + DT_L + MINP), so that a low-side pulse that has started,
+   or is pending from the previous period, is kept for MINP and never cut.
+3. Otherwise s rises at rise if s_V is low, and falls at fall.
+
+The high side's on-time is then at least MINP and the low side's as well, and
+complementary legs are never on together.
+
+10.3 Start and stop
+-------------------
+
+A phase runs when it is active, CTRL.GATE_EN is set, the block is locked and
+its fault latch is clear. It starts at its first valley V at which this holds
+at the commit point, with s_V low and f_prev = V − DT_L, so its low side
+turns on at V. A phase that stops running at a valley has both legs forced
+off from that valley. A fault, LOS, OFF or a cleared CTRL.GATE_EN forces both
+legs off at once (section 12), and the phase restarts at a later valley.
+
+10.4 Gate outputs
+-----------------
+
+Each leg holds up to three pending edges in time order, because in triangle
+mode the low side's turn-on can fall after the next valley. An edge at fine
+time C·2^FINE_W + f is sent in cycle C − 1 as described in section 3.2. An
+edge that would turn a leg on while its complement is on is dropped and
+raises ILOCK. This never happens in normal operation and is a last interlock.
+
+While a phase is forced off, both of its legs drive strobe 1, level 0 and fine
+code 0 in every cycle, and their pending edges are discarded.
+
+11 Protection
+=============
+
+Each ``fault_i`` bit passes through a two-flop synchronizer and sets the
+phase's fault latch, which raises FAULT. A fault pulse must be at least two
+cycles wide. The gate ports of the phase show the forced-off value from cycle
+n + FAULT_OFF_CYCLES at the latest, where n is the cycle in which ``fault_i``
+rises and FAULT_OFF_CYCLES = 6. Writing 1 to a bit of FAULT clears its latch
+when the synchronized input is low. The phase restarts at its first valley
+after the latch is clear, with the block locked.
+
+On entry to LOS every phase is forced off from cycle c + LOS_OFF_CYCLES at the
+latest, where c is the cycle in which the window's hold ends and
+LOS_OFF_CYCLES = 4.
+
+12 Chain operation
+==================
+
+12.1 Forwarding
+---------------
+
+A CRC-valid SYNC frame from ``up_rx_i`` is sent again on ``dn_tx_o`` as soon
+as its CRC has been checked, whether or not the local window accepted it. The
+forwarded correction is the received correction plus the calibrated
+downstream hop delay plus the residence time, the launch time of the
+forwarded leading edge minus the received timestamp. The residence is counted
+in local fine steps and converted to master time, res_m = res − ((res · y) >>
+28) before it is added. CORR_VALID is forwarded set only when it was set in
+the received frame and the downstream hop calibration is complete, and
+CAL_FOLLOWS is set when a calibration exchange follows. The CRC is
+regenerated. A frame with a CRC error, code violation or TDC miss is not
+forwarded. The transmitter places the leading edge at a clock edge, so its
+launch time has a fine part of 0. M periods must exceed the chain latency
+(about one frame length per hop) plus the window.
+
+12.2 Hop calibration
+--------------------
+
+Each module calibrates the hop below it. A calibration starts once
+FREQ_SETTLED is set after reset, and again on CAL_CTRL.START. It is a run of
+2^CAL_CTRL.LOG2 exchanges. The requester sets CAL_FOLLOWS in a forwarded
+SYNC frame and sends CAL_REQ on ``dn_tx_o`` after the minimum gap, at t1. The
+downstream module, whose upstream receiver is still on, timestamps the
+request (t2), sends CAL_RESP on ``up_tx_o`` at t3 with the turnaround
+t3 − t2 converted to master time, and keeps its upstream receiver on for
+CAL_HOLD_CYCLES so that the next request can follow at once. The requester
+timestamps the response on ``dn_rx_i`` at t4, with ``dn_rx_en_o`` high only
+while it calibrates. The hop delay is the sum of (t4 − t1) converted to
+master time, minus the sum of turnarounds, shifted right by LOG2 + 1. A
+response that does not come within CAL_CTRL.TIMEOUT cycles, or is not
+CRC-valid, is discarded and the request repeated, up to CAL_CTRL.RETRY times
+for the run, after which CAL_FAIL is raised and the last good value or
+HOP_DEFAULT is used. A run in progress keeps the old value in use until it
+completes and raises CAL_DONE. A forwarded SYNC frame has priority over a
+request on ``dn_tx_o``. A module reset alone keeps working, because the hop
+above it is calibrated by its upstream neighbour.
+
+13 Registers
+============
+
+13.1 Access
+-----------
+
+The APB4 slave has no wait states. ``pready_o`` is low while ``rst_ni`` is low
+and in the first cycle after release, and high afterwards. Read data is valid
+in the access phase. A write updates the bytes whose ``pstrb_i`` bit is set.
+``pprot_i`` is ignored and ``paddr_i[1:0]`` is ignored. An access to an
+address that is not in the map completes with ``pslverr_o`` high, and a write
+to it has no effect. A write to a read-only register is ignored without
+error. Fields not listed read as 0.
+
+Access types are RW (read and write), RO (read only), W1C (write 1 to clear a
+bit), WC (any write clears the register) and W1S (write 1 to start, reads 0).
+
+13.2 Map
+--------
+
+The register map is listed below. Reset values that depend on FINE_W are
+given as expressions.
+
+.. table:: Register map
+
+   ======  ============  ======  ========================================================
+   Offset  Name          Access  Fields
+   ======  ============  ======  ========================================================
+   0x000   ID            RO      [31:16] 0x5650, [15:8] NPH, [7:0] FINE_W
+   0x004   CTRL          RW      [0] EN, [1] GATE_EN. Reset 0
+   0x008   STATUS        RO      [2:0] STATE (0 OFF, 1 ACQUIRE, 2 TRACK, 3 HOLDOVER, 4 LOS),
+                                 [3] LOCKED, [4] STEPPED, [5] FREQ_SETTLED, [6] CAL_DONE,
+                                 [7] CAL_BUSY, [13:8] N, [23:16] SEQ, [31:24] PERIOD_IDX
+   0x00C   CMD_STATUS    RO      [0] PENDING, [13:8] N_NEW, [23:16] APPLY_SEQ
+   0x010   P_NOM_FRAC    RW      [23:0] fraction of P_NOM. Reset 0
+   0x014   P_NOM_INT     RW      [PERIOD_INT_W−1:0] integer part of P_NOM. Reset 480·2^FINE_W.
+                                 A write applies P_NOM_FRAC and P_NOM_INT together
+   0x018   FRAME         RW      [7:0] M, 0 meaning 256. Reset 16
+   0x01C   WIN           RW      [19:0] W, window half-width in fine steps. Reset 16·2^FINE_W
+   0x020   WIN_GROW      RW      [19:0] growth per window without update. Reset 2^FINE_W
+   0x024   GUARD         RW      [15:0] receiver wake-up lead in cycles. Reset 96
+   0x028   HOLDOVER      RW      [7:0] HOLDOVER_LIMIT, 1..255. Reset 32
+   0x02C   LOCK          RW      [15:0] LOCK_THRESH in fine steps, [19:16] LOCK_COUNT.
+                                 Reset 2^FINE_W / 2 and 4
+   0x030   KP_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x30000, 22
+   0x034   KI_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x20000, 23
+   0x038   KP_TRK        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x31EB8, 25
+   0x03C   KI_TRK        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x28F5C, 30
+   0x040   I_MAX         RW      [30:0] integrator clamp in P units. Reset 0x2000_0000
+   0x044   RECIP         RW      [17:0] MANT, [29:24] SHIFT. Reset 139810, 8 + FINE_W
+   0x048   PHASE_CFG     RW      [4:0] BASE, [15:8] MODE (bit i: 1 sawtooth, 0 triangle).
+                                 Reset 0
+   0x04C   DEADTIME      RW      [15:0] DT_H, [31:16] DT_L, in fine steps. Reset 16·2^FINE_W
+                                 each
+   0x050   MIN_PULSE     RW      [15:0] in fine steps. Reset 4·2^FINE_W
+   0x054   CAL_CTRL      RW/W1S  [0] START (W1S), [3:1] LOG2, [7:4] RETRY, [31:16] TIMEOUT
+                                 in cycles. Reset 0, 3, 8, 2048
+   0x058   HOP_DEFAULT   RW      [23:0] in correction units. Reset 0
+   0x05C   HOP_DELAY     RO      [23:0] hop delay in use, in correction units
+   0x080   PHASE_ERR     RO      [31:0] last e_full, signed fine steps
+   0x084   PERIOD_INT    RO      integer part of P in force
+   0x088   PERIOD_FRAC   RO      [23:0] fraction of P in force
+   0x08C   INTEG         RO      [31:0] I, signed, P units
+   0x090   FREQ_EST      RO      [17:0] y, signed, LSB 2^-28
+   0x094   ARRIVAL       RO      [31:0] A, signed fine steps
+   0x098   PHASE_STATUS  RO      [7:0] ACTIVE, [15:8] RUNNING, [23:16] FAULT_IN (synchronized
+                                 inputs)
+   0x09C   FAULT         W1C     [NPH−1:0] fault latches
+   0x0A0   MISS_CNT      WC      [15:0] saturating
+   0x0A4   CRC_CNT       WC      [15:0] saturating
+   0x0A8   CODE_CNT      WC      [15:0] saturating
+   0x0AC   WINREJ_CNT    WC      [15:0] saturating
+   0x0B0   SEQJUMP_CNT   WC      [15:0] saturating
+   0x0B4   TDCMISS_CNT   WC      [15:0] saturating
+   0x0C0   CAP_TS        RO      [31:0] timestamp of the captured frame
+   0x0C4   CAP_SEQ       RO      [7:0] sequence, [8] CORR_VALID of the captured frame
+   0x0C8   CAP_ERR       RO      [31:0] e_full of the captured frame
+   0x0E0   EVENT         W1C     sticky events, bit numbers below
+   0x0E4   EVENT_EN      RW      interrupt enables. Reset 0
+   ======  ============  ======  ========================================================
+
+The reset gains are for M = 16. The acquire pair (Kp = 3/64, Ki = 1/64)
+places the loop poles of section 6.2 near 0.5 per frame. The track pair
+(Kp = 0.00609, Ki = 0.000156) places the two slow poles near 0.94 and 0.95 per
+frame for d from 2 to 4.
+
+13.3 Events
+-----------
+
+Events are sticky bits in EVENT. Each is set by the condition in the table
+and cleared by writing 1. ``irq_o`` is the registered OR of EVENT & EVENT_EN,
+so it follows a change by one cycle.
+
+.. table:: Events
+
+   ===  ==========  =================================================================
+   Bit  Name        Set when
+   ===  ==========  =================================================================
+   0    LOCK        ACQUIRE moves to TRACK
+   1    HOLDOVER    HOLDOVER is entered
+   2    LOS         LOS is entered
+   3    SEQ_JUMP    a sequence jump is accepted
+   4    CMD_APPLY   a phase-count change applies
+   5    CMD_LATE    a command or active-count mismatch applies late
+   6    CMD_DROP    a pending command is dropped on a sequence jump
+   7    AXIS_ERR    a duty beat with phase index NPH or more is dropped
+   8    FAULT       a fault latch is set
+   9    CRC_ERR     a frame fails its CRC
+   10   CODE_ERR    a frame has a code violation, is truncated or is malformed
+   11   WIN_REJ     a CRC-valid SYNC frame falls outside its window
+   12   TDC_MISS    a leading edge has no TDC report
+   13   CAP         the capture registers were loaded
+   14   CAL_DONE    a hop calibration run completes
+   15   CAL_FAIL    a hop calibration run fails
+   16   ILOCK       the gate interlock drops an edge
+   17   MISS        a window ends without an accepted frame
+   ===  ==========  =================================================================
+
+13.4 Counters and capture
+-------------------------
+
+Counters increment by one per occurrence and hold at 0xFFFF. A write to a
+counter clears it. When an increment meets the clearing write in one cycle,
+the counter reads 1 afterwards.
+
+The capture registers CAP_TS, CAP_SEQ and CAP_ERR are loaded together, in one
+cycle, from the servo update of an accepted frame while EVENT.CAP is clear,
+and loading sets EVENT.CAP. Software reads the three and then writes 1 to
+EVENT.CAP to arm the next capture.
+
+14 Reset
+========
+
+There is one clock domain and one reset. ``rst_ni`` resets every register of
+the block, including every control state, so nothing depends on initial
+values. While ``rst_ni`` is low and in the first cycle after its release, the
+outputs are as listed below. No port accepts a transfer in that time.
+
+.. table:: Outputs in reset
+
+   =================  =====================================================
+   Output             Value
+   =================  =====================================================
+   prdata_o           0
+   pready_o           0
+   pslverr_o          0
+   irq_o              0
+   s_axis_tready_o    0
+   up_rx_en_o         0
+   dn_rx_en_o         0
+   up_tx_o            0 (idle)
+   dn_tx_o            0 (idle)
+   gate_strobe_o      all 1
+   gate_level_o       all 0
+   gate_fine_o        all 0
+   =================  =====================================================
+
+The gate values switch every delay-line cell off at every clock edge during
+reset and at the first edge after release, so a leg that was on when reset was
+asserted does not stay on. After release the block is in OFF, so the gates
+stay forced off until it is enabled and locked.
+
+15 Requests that meet
+=====================
+
+The outcome of each case in which two requests meet on one register or
+resource is listed below.
+
+.. table:: Meeting points
+
+   =====================================  ==============================================
+   Case                                   Outcome
+   =====================================  ==============================================
+   APB write at a commit point            the commit samples the old value; the new
+                                          value applies from the next commit point
+   duty beat at a commit point            the same as an APB write
+   two duty beats for one phase before    the later beat wins
+   a commit point
+   W1C of an event in the cycle it is     the event stays set
+   set again
+   counter write in the cycle it          the counter reads 1
+   increments
+   capture load and W1C of EVENT.CAP in   the load happens and EVENT.CAP stays set
+   one cycle
+   command and sequence jump in one       the pending command is dropped with
+   frame                                  CMD_DROP, then the frame's command is armed
+   command whose S equals the sequence    applies at that boundary (not late)
+   of the boundary still ahead
+   forwarded frame and calibration        the forwarded frame goes first, the request
+   request on dn_tx                       follows after the minimum gap
+   fault and a pending edge in one cycle  the force wins and the edge is discarded
+   software recalibration during a        ignored; the run in progress completes
+   calibration run
+   write of FAULT while the input is      the latch stays set
+   still high
+   clearing CTRL.EN during a servo        the update is abandoned and the state goes
+   update                                 to OFF
+   =====================================  ==============================================
+
+16 Latencies and limits
+=======================
+
+The fixed latencies and the programming limits are collected below.
+
+.. table:: Fixed latencies
+
+   ======================  ========  ===================================================
+   Name                    Cycles    Meaning
+   ======================  ========  ===================================================
+   TDC_LATENCY             2         transition cycle to TDC report
+   SYNC_STAGES             2         synchronizer depth on lines and faults
+   RX_HOLD                 8         receiver held on after the window closes
+   COMMIT_LEAD             32        phase commit point before its valley
+   REF_LEAD                48        reference commit point before its valley
+   SERVO_MAX_CYCLES        64        window decision to staged period word
+   FAULT_OFF_CYCLES        6         fault input rise to forced-off gate ports
+   LOS_OFF_CYCLES          4         end of the LOS window's hold to forced-off gates
+   CAL_HOLD_CYCLES         1024      upstream receiver hold after a CAL_RESP or
+                                     CAL_FOLLOWS
+   ======================  ========  ===================================================
+
+.. table:: Programming limits
+
+   ====================================================  ============================
+   Rule                                                  Reason
+   ====================================================  ============================
+   P_NOM_INT between 2·(COMMIT_LEAD + REF_LEAD)·2^F and  commit points of one period
+   2^PERIOD_INT_W − 1                                    must not overlap the next
+   DT_H + DT_L + 2·MINP < T / 2                          room for a pulse and a gap
+   GUARD·2^F + W − A ≤ T + 16·2^F                        window opens on time
+   M·T > chain latency + W + frame length                frames arrive in their frame
+   HOLDOVER_LIMIT ≥ 1                                    LOS is reachable
+   LOCK_COUNT ≥ 1                                        lock is reachable
+   ====================================================  ============================

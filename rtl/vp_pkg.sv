@@ -1,0 +1,299 @@
+// =============================================================================
+// vp_pkg.sv : shared widths, frame fields and unit interfaces
+// =============================================================================
+
+`include "vp_config.svh"
+
+package vp_pkg;
+
+  // ===========================================================================
+  // Build parameters
+  // ===========================================================================
+
+  localparam int unsigned NPH = `VP_NPH;
+  localparam int unsigned FINE_W = `VP_FINE_W;
+  localparam int unsigned NLEG = 2 * NPH;
+
+  // ===========================================================================
+  // Time and period word
+  // ===========================================================================
+
+  localparam int unsigned TIME_W = 32;
+  localparam int unsigned COARSE_W = TIME_W - FINE_W;
+  localparam int unsigned PERIOD_INT_W = 13 + FINE_W;
+  localparam int unsigned PERIOD_FRAC_W = 24;
+  localparam int unsigned PERIOD_W = PERIOD_INT_W + PERIOD_FRAC_W;
+  localparam int unsigned ZACC_W = TIME_W + PERIOD_FRAC_W;
+
+  typedef logic [TIME_W-1:0] time_t;
+  typedef logic signed [TIME_W-1:0] stime_t;
+  typedef logic [COARSE_W-1:0] coarse_t;
+  typedef logic [FINE_W-1:0] fine_t;
+  typedef logic [PERIOD_INT_W-1:0] pint_t;
+  typedef logic [PERIOD_W-1:0] period_t;
+  typedef logic [ZACC_W-1:0] zacc_t;
+
+  // ===========================================================================
+  // Fixed latencies, in clock cycles
+  // ===========================================================================
+
+  localparam int unsigned CHIP_CYCLES = 6;
+  localparam int unsigned BIT_CYCLES = 2 * CHIP_CYCLES;
+  localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned TDC_LATENCY = 2;
+  localparam int unsigned RX_HOLD = 8;
+  localparam int unsigned COMMIT_LEAD = 32;
+  localparam int unsigned REF_LEAD = 48;
+  localparam int unsigned FAULT_OFF_CYCLES = 6;
+  localparam int unsigned LOS_OFF_CYCLES = 4;
+  localparam int unsigned SERVO_MAX_CYCLES = 64;
+  localparam int unsigned MIN_GAP_BITS = 2;
+  localparam int unsigned CAL_HOLD_CYCLES = 1024;
+
+  // ===========================================================================
+  // Frame format
+  // ===========================================================================
+
+  localparam logic [3:0] PREAMBLE = 4'b1011;
+  localparam int unsigned PRE_BITS = 4;
+  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned NACT_W = 6;
+  localparam int unsigned CMD_W = 16;
+  localparam int unsigned CORR_W = 24;
+  localparam int unsigned CRC_W = 16;
+  localparam int unsigned CORR_FRAC = 7;
+  localparam int unsigned MAX_N = 32;
+
+  localparam logic [15:0] CRC_POLY = 16'h1021;
+  localparam logic [15:0] CRC_INIT = 16'hFFFF;
+
+  localparam int unsigned SYNC_BITS = 78;
+  localparam int unsigned CAL_REQ_BITS = 32;
+  localparam int unsigned CAL_RESP_BITS = 56;
+
+  typedef enum logic [1:0] {
+    FT_SYNC     = 2'b00,
+    FT_CAL_REQ  = 2'b01,
+    FT_CAL_RESP = 2'b10,
+    FT_RSVD     = 2'b11
+  } frame_type_e;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [NACT_W-1:0] nact_t;
+  typedef logic [CORR_W-1:0] corr_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  rsvd;
+    nact_t n_new;
+    seq_t  apply_seq;
+  } cmd_t;
+
+  typedef struct packed {
+    frame_type_e ftype;
+    logic        corr_valid;
+    logic        cal_follows;
+    seq_t        seq;
+    nact_t       n_active;
+    cmd_t        cmd;
+    corr_t       corr;
+  } frame_t;
+
+  // ===========================================================================
+  // Sync state machine
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    ST_OFF      = 3'd0,
+    ST_ACQUIRE  = 3'd1,
+    ST_TRACK    = 3'd2,
+    ST_HOLDOVER = 3'd3,
+    ST_LOS      = 3'd4
+  } sync_state_e;
+
+  // ===========================================================================
+  // Receiver result
+  // ===========================================================================
+
+  typedef struct packed {
+    frame_t frame;
+    time_t  ts;
+    logic   ts_ok;
+    logic   code_ok;
+    logic   crc_ok;
+  } rx_result_t;
+
+  // ===========================================================================
+  // Servo jobs and results
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    SJ_STEP = 2'd0,
+    SJ_ACQ  = 2'd1,
+    SJ_TRK  = 2'd2,
+    SJ_HOLD = 2'd3
+  } servo_job_e;
+
+  typedef struct packed {
+    servo_job_e kind;
+    time_t      ts;
+    corr_t      corr;
+    time_t      ref_time;
+    seq_t       seq;
+    logic       corr_valid;
+  } servo_req_t;
+
+  typedef struct packed {
+    stime_t             e_full;
+    logic signed [31:0] integ;
+    logic signed [17:0] freq_est;
+    period_t            period;
+  } servo_res_t;
+
+  // ===========================================================================
+  // Reference period record from the time base
+  // ===========================================================================
+
+  typedef struct packed {
+    time_t      z_cur;
+    time_t      z_next;
+    pint_t      p_int;
+    logic [7:0] pidx;
+    logic       boundary;
+    logic       next_boundary;
+    seq_t       seq;
+  } ref_rec_t;
+
+  // ===========================================================================
+  // Accepted-frame report from the window to the planner
+  // ===========================================================================
+
+  typedef struct packed {
+    logic  acquire;
+    logic  seq_jump;
+    seq_t  win_seq;
+    nact_t n_active;
+    cmd_t  cmd;
+  } frame_rpt_t;
+
+  // ===========================================================================
+  // Pending gate edge
+  // ===========================================================================
+
+  typedef struct packed {
+    time_t t;
+    logic  level;
+  } edge_t;
+
+  // ===========================================================================
+  // Gain and register fields
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [5:0]  shift;
+    logic [17:0] mant;
+  } gain_t;
+
+  typedef struct packed {
+    logic        en;
+    logic        gate_en;
+    period_t     p_nom;
+    logic [7:0]  frame_m;
+    logic [19:0] win;
+    logic [19:0] win_grow;
+    logic [15:0] guard;
+    logic [7:0]  holdover_limit;
+    logic [15:0] lock_thresh;
+    logic [3:0]  lock_count;
+    gain_t       kp_acq;
+    gain_t       ki_acq;
+    gain_t       kp_trk;
+    gain_t       ki_trk;
+    logic [30:0] i_max;
+    gain_t       recip;
+    logic [4:0]  phase_base;
+    logic [7:0]  mode;
+    logic [15:0] dt_h;
+    logic [15:0] dt_l;
+    logic [15:0] min_pulse;
+    logic        cal_start;
+    logic [2:0]  cal_log2;
+    logic [3:0]  cal_retry;
+    logic [15:0] cal_timeout;
+    corr_t       hop_default;
+  } cfg_t;
+
+  // ===========================================================================
+  // Status seen by the registers
+  // ===========================================================================
+
+  typedef struct packed {
+    sync_state_e        state;
+    logic               locked;
+    logic               stepped;
+    logic               freq_settled;
+    logic               cal_done;
+    logic               cal_busy;
+    nact_t              n;
+    seq_t               seq;
+    logic [7:0]         pidx;
+    logic               cmd_pending;
+    nact_t              cmd_n_new;
+    seq_t               cmd_apply_seq;
+    period_t            period;
+    logic signed [31:0] integ;
+    logic signed [17:0] freq_est;
+    stime_t             phase_err;
+    stime_t             arrival;
+    logic [7:0]         active;
+    logic [7:0]         running;
+    logic [7:0]         fault_in;
+    logic [7:0]         fault_latch;
+    corr_t              hop_delay;
+  } status_t;
+
+  typedef struct packed {
+    time_t  ts;
+    seq_t   seq;
+    logic   corr_valid;
+    stime_t e_full;
+  } capture_t;
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  localparam int unsigned EV_LOCK = 0;
+  localparam int unsigned EV_HOLDOVER = 1;
+  localparam int unsigned EV_LOS = 2;
+  localparam int unsigned EV_SEQ_JUMP = 3;
+  localparam int unsigned EV_CMD_APPLY = 4;
+  localparam int unsigned EV_CMD_LATE = 5;
+  localparam int unsigned EV_CMD_DROP = 6;
+  localparam int unsigned EV_AXIS_ERR = 7;
+  localparam int unsigned EV_FAULT = 8;
+  localparam int unsigned EV_CRC_ERR = 9;
+  localparam int unsigned EV_CODE_ERR = 10;
+  localparam int unsigned EV_WIN_REJ = 11;
+  localparam int unsigned EV_TDC_MISS = 12;
+  localparam int unsigned EV_CAP = 13;
+  localparam int unsigned EV_CAL_DONE = 14;
+  localparam int unsigned EV_CAL_FAIL = 15;
+  localparam int unsigned EV_ILOCK = 16;
+  localparam int unsigned EV_MISS = 17;
+  localparam int unsigned EV_W = 18;
+
+  typedef logic [EV_W-1:0] events_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Modular time compare: a at or before b
+  function automatic logic time_le(time_t a, time_t b);
+    time_t diff;
+    diff = b - a;
+    return !diff[TIME_W-1];
+  endfunction
+
+endpackage
