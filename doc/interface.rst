@@ -335,7 +335,8 @@ A window's frame whose sequence differs from the latched expected sequence is
 a sequence jump. The frame is accepted, SEQ_JUMP is raised and counted in
 SEQJUMP_CNT, a pending phase-count command is dropped with CMD_DROP, and the
 local sequence counter takes the received sequence plus the number of local
-frame boundaries passed since the latched boundary. The same rule sets the
+frame boundaries passed since the latched boundary. The expected sequences of
+windows already queued move by the same amount. The same rule sets the
 counter when a step is taken. Sequence jumps are not counted before the
 first step.
 
@@ -417,7 +418,10 @@ the saturated e. The reference carrier and every time derived from it move by
 e_full fine steps, the fraction of Z is kept, and I, P and y are unchanged.
 A negative step can leave the next valley in the past. The time base then
 advances period by period, at most one period every two cycles, until the next
-valley lies in the future, and these periods produce no gate edges. The
+valley lies in the future, and these periods produce no gate edges. They are
+reported like other periods, so a boundary passed in the catch-up gets its
+window, because its frame is still to come. This happens when a frame is
+reported after the next local boundary at the end of a long chain. The
 arrival offset A becomes c_f.
 
 7 Time base and carriers
@@ -491,10 +495,12 @@ next local boundary with CMD_LATE. A sequence jump drops a pending command
 with CMD_DROP before the jump frame's own command is armed.
 
 The active count of each accepted frame is the N in force at that frame's own
-boundary. It is compared with the local N that was in force at the latched
-boundary of its window. On a mismatch that no pending command explains, the
-frame's active count applies at the next local boundary as a command does,
-with CMD_LATE. This recovers a module that missed a command.
+boundary. Once the block is locked, it is compared with the local N that was
+in force at the latched boundary of its window. On a mismatch the frame's
+active count applies at the next local boundary as a command does, with
+CMD_LATE. This recovers a module that missed a command. When such a late
+change and a pending command fall on the same boundary, the command is
+applied after it and wins.
 
 8.3 Re-spread
 -------------
@@ -648,7 +654,10 @@ master time, minus the sum of turnarounds, shifted right by LOG2 + 1. A
 response that does not come within CAL_CTRL.TIMEOUT cycles, or is not
 CRC-valid, is discarded and the request repeated, up to CAL_CTRL.RETRY times
 for the run, after which CAL_FAIL is raised and the last good value or
-HOP_DEFAULT is used. A run in progress keeps the old value in use until it
+HOP_DEFAULT is used. A repeated request waits for the next forwarded SYNC
+frame, flagged CAL_FOLLOWS, because the responder's hold may have ended. Each
+request carries a new exchange tag in its sequence field, the response
+returns it, and a response whose tag is not the one awaited is discarded. A run in progress keeps the old value in use until it
 completes and raises CAL_DONE. A forwarded SYNC frame has priority over a
 request on ``dn_tx_o``. A module reset alone keeps working, because the hop
 above it is calibrated by its upstream neighbour.
@@ -841,6 +850,8 @@ resource is listed below.
    frame                                  CMD_DROP, then the frame's command is armed
    command whose S equals the sequence    applies at that boundary (not late)
    of the boundary still ahead
+   late active-count change and a         the late change is applied first and the
+   command due at one boundary            command after it
    forwarded frame and calibration        the forwarded frame goes first, the request
    request on dn_tx                       follows after the minimum gap
    fault and a pending edge in one cycle  the force wins and the edge is discarded
