@@ -861,6 +861,9 @@ resource is listed below.
    still high
    clearing CTRL.EN during a servo        the update is abandoned and the state goes
    update                                 to OFF
+   write of a gain, I_MAX, P_NOM or       the update in progress may use the old or
+   RECIP during a servo update            the new value of each field; the next
+                                          update uses the new values
    =====================================  ==============================================
 
 16 Latencies and limits

@@ -1,0 +1,112 @@
+# =============================================================================
+# Makefile : lint, test, elab, model and sign-off targets
+# =============================================================================
+
+SHELL      := /bin/bash
+BUILD      ?= build
+SEED       ?= 1
+JOBS       ?= $(shell nproc)
+NPH        ?= 4
+FINE_W     ?= 5
+
+RTL_F      := rtl/vp_top.f
+DEFS       := +define+VP_NPH=$(NPH) +define+VP_FINE_W=$(FINE_W)
+BUILD_COMBOS := 1_4 1_5 1_6 4_4 4_5 4_6 8_4 8_5 8_6
+
+# Unit testbenches and system tests
+UNIT_TESTS ?= $(notdir $(wildcard dv/unit/*))
+SYS_TESTS  ?= $(shell cat dv/sys/tests.txt 2>/dev/null | sed -e 's/\#.*//')
+
+VERILATOR  ?= verilator
+VFLAGS     := --cc --exe --build -j $(JOBS) --assert --x-assign unique \
+              --x-initial unique -Irtl -O2 -CFLAGS -O1 --Wno-fatal
+
+include tools/tools.mk
+
+.PHONY: all ci lint lint-verilator lint-slang lint-verilator-one lint-slang-one \
+        test unit unit-one sys sys-run elab elab-one model mutants-draw clean
+
+all: lint test elab
+
+# Every per-landing check, as CI runs them
+ci:
+	python3 dv/run_checks.py --build $(BUILD)/ci
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: lint-verilator lint-slang
+
+lint-verilator lint-slang elab:
+	@for c in $(BUILD_COMBOS); do \
+	  $(MAKE) --no-print-directory $@-one NPH=$${c%_*} FINE_W=$${c#*_} || exit 1; \
+	done
+
+lint-verilator-one:
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt -F $(RTL_F) $(DEFS) \
+	  --top-module vp_top
+
+lint-slang-one:
+	slang -q -Irtl -F $(RTL_F) -DVP_NPH=$(NPH) -DVP_FINE_W=$(FINE_W) --top vp_top
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+test: unit sys
+
+unit:
+	@for u in $(UNIT_TESTS); do \
+	  $(MAKE) --no-print-directory unit-one U=$$u || exit 1; \
+	done
+
+unit-one: $(BUILD)/unit_$(U)/Vtb
+	$(BUILD)/unit_$(U)/Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +seed=$(SEED)
+
+$(BUILD)/unit_%/Vtb: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) $(DEFS) -Mdir $(@D) -o Vtb \
+	  -F dv/unit/$*/tb.f > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+FORCE:
+
+sys: $(BUILD)/sys/Vsys
+	$(MAKE) --no-print-directory sys-run
+
+sys-run:
+	@for t in $(SYS_TESTS); do \
+	  echo "sys $$t"; \
+	  $(BUILD)/sys/Vsys --test $$t --seed $(SEED) || exit 1; \
+	done
+
+$(BUILD)/sys/Vsys: FORCE
+	@mkdir -p $(BUILD)/sys
+	$(VERILATOR) $(VFLAGS) $(DEFS) --vpi -Mdir $(BUILD)/sys \
+	  -o Vsys -F dv/sys/sys.f > $(BUILD)/sys/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/sys/build.log; exit 1)
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+
+elab-one:
+	$(ELAB_CMD) -DVP_NPH=$(NPH) -DVP_FINE_W=$(FINE_W)
+
+# =============================================================================
+# Protocol models (outside CI)
+# =============================================================================
+
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in model/*.m; do \
+	  b=$(BUILD)/model/$$(basename $$m .m); \
+	  rumur --output $$b.c $$m && \
+	  cc -O2 -mcx16 -o $$b $$b.c -lpthread && \
+	  timeout 300 $$b || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,131 @@
+.. ============================================================================
+.. verification_plan.rst : tests, cover points and measured targets
+.. ============================================================================
+
+============================
+Violet-PWM Verification Plan
+============================
+
+1 Approach
+==========
+
+The block has one transaction-level reference model, written in C++ from the
+Violet-PWM Interface Specification by engineers who do not read the RTL. The
+system testbench runs several vp_top instances on independent clocks in
+femtosecond time, with models of the master, the link, the TDC and the
+delay-line cells, and measures gate edges in double precision. The hardest
+units also have their own testbenches with independent models: the link
+receiver, the servo, the planner, and the modulator with the gate outputs.
+Expected values come from these models and never from the RTL. Where a model
+and the RTL disagree, the specification decides which is fixed.
+
+Every test is self-checking, runs on fixed seeds with assertions enabled and
+from a random initial state, and ends on a cycle watchdog. ``make test`` runs
+them all at the shipped build. CI also runs the unit tests at NPH = 1 with
+FINE_W = 4 and NPH = 8 with FINE_W = 6, and a subset of the system tests at
+those builds.
+
+2 Unit tests
+============
+
+The unit testbenches and what each covers are listed below.
+
+.. table:: Unit testbenches
+
+   ===========  ===================================================================
+   Test         Cases and cover points
+   ===========  ===================================================================
+   link_rx      random frames of every type at ±200 ppm and 200 ps RMS jitter,
+                back-to-back frames at the minimum gap, bit errors, code
+                violations, truncated frames, CRC errors on clean frames, TDC codes
+                0 and maximum with the sampler early and late, a missing TDC
+                report, receiver disabled mid-frame
+   servo        bit-exact updates against an independent fixed-point model over
+                random errors, saturation of e, integrator clamp in both
+                directions, acquire to track, hold, off, update length, the phase
+                step at 100 kHz with M = 16 and a 50 µs offset (design review R8),
+                conversion of the correction with y (R7)
+   planner      targets over N = 1..32 and g < 32 against exact g·T/N, commands
+                (arm, repeat, replace, apply, late, drop), active-count recovery
+                (S4), re-spread slew and added-phase start (R10), a second command
+                during a re-spread (S5), a period change during a re-spread
+   modgate      every edge of random duty, dead time, minimum pulse, mode and
+                period sweeps against the model, the invariants on every cycle,
+                R1, R2, R3 and S2 as directed cases, 0 % and 100 % and duties just
+                inside each clamp, dead time longer than the pulse, forced off in
+                mid-pulse
+   ===========  ===================================================================
+
+3 System tests
+==============
+
+The system tests run one module locked to a master model. They are listed
+below with the targets they measure.
+
+.. table:: System tests
+
+   ================  ================================================================
+   Test              Checks
+   ================  ================================================================
+   lock_cold_m8      lock from cold at 1 MHz, M = 8, under 200 periods
+   lock_cold_m16     lock from cold at 1 MHz, M = 16, under 200 periods
+   track_4000        carrier-zero error over 4,000 periods, ±100 ppm, 200 ps RMS
+                     jitter: under 250 ps RMS and 1 ns peak
+   holdover_16       error after 16 missed frames under 1 ns
+   step_response     measured phase error after a step against dlsim of the loop
+                     model, within the bound the test states
+   window_edges      edges exactly on each window boundary accepted, one fine step
+                     outside rejected with WIN_REJ
+   crc_error         a CRC error on a clean edge is rejected and counted, and no
+                     correction is applied
+   code_violation    a code violation is rejected and counted
+   seq_jump          SEQ_JUMP, its counter and the dropped command
+   tdc_wrap          TDC codes at the coarse wrap, sampler early and late, timestamp
+                     to one fine step
+   axis              one beat per cycle, an out-of-range index raises AXIS_ERR
+   pulses            every pulse width and edge against the reference model
+   no_overlap        complementary gates never on together, dead time never short,
+                     on the delay-line edges
+   fault             gates off within FAULT_OFF_CYCLES, restart at the first valley
+                     after the latch clears
+   los               LOS forces the gates off, then reacquisition
+   reset_mid         reset alone in mid-traffic, gate outputs in reset (S1), an APB
+                     access and a duty beat in the first cycle after reset
+   rx_on_time        receiver enabled under 15 % of the time at 1 MHz, M = 16
+   ================  ================================================================
+
+4 Targets
+=========
+
+The requirements' targets and the make target that measures each are listed
+below. The measured figures are in the README.
+
+.. table:: Measured targets
+
+   ===========================================  ============  ==========================
+   Target                                       Make target   Test
+   ===========================================  ============  ==========================
+   tracking under 250 ps RMS and 1 ns peak over  make test     sys/track_4000 (one hop;
+   4,000 periods on a four-hop chain                           four hops wait for the
+                                                               chain units)
+   lock from cold under 200 periods              make test     sys/lock_cold_m8,
+                                                               sys/lock_cold_m16
+   holdover error under 1 ns after 16 missed     make test     sys/holdover_16
+   frames
+   phase count 8 to 3 within 32 periods, pulses  make test     unit/planner (slew);
+   within one fine step                                        the system test waits for
+                                                               the chain units
+   link front end on under 15 % at 1 MHz,        make test     sys/rx_on_time
+   M = 16
+   under 5 % of flops clocked per cycle outside  make test     sys/rx_on_time (gated
+   carrier counters and link samplers                          share); the total flop
+                                                               count needs synthesis
+   ===========================================  ============  ==========================
+
+5 Not yet covered
+=================
+
+The chain units (forwarder, transmitter, hop calibration and the downstream
+receiver) are not built, so the four-hop tracking figure, the whole-chain cold
+start, calibration and forwarding tests are not run. Coverage, formal proofs
+and the sign-off flow join once every unit runs at the top level.

@@ -1,0 +1,26 @@
+# =============================================================================
+# constraints.sdc : timing constraints of vp_top at 480 MHz
+# =============================================================================
+
+# Clock, in picoseconds
+set clk_period 2083
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Ports other than the clock and the asynchronous inputs
+set async_inputs [get_ports {rst_ni up_rx_i dn_rx_i fault_i*}]
+set sync_inputs  [remove_from_collection [all_inputs] [concat [get_ports clk_i] $async_inputs]]
+
+# Separate minimum and maximum delays on every port
+set_input_delay  -max [expr {0.30 * $clk_period}] -clock clk $sync_inputs
+set_input_delay  -min [expr {0.05 * $clk_period}] -clock clk $sync_inputs
+set_output_delay -max [expr {0.30 * $clk_period}] -clock clk [all_outputs]
+set_output_delay -min [expr {0.00 * $clk_period}] -clock clk [all_outputs]
+
+# Asynchronous inputs go to two-flop synchronizers, and the reset release is
+# synchronous by contract, so they are timed against half a period
+set_input_delay  -max [expr {0.50 * $clk_period}] -clock clk $async_inputs
+set_input_delay  -min 0 -clock clk $async_inputs
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $sync_inputs
