@@ -1,0 +1,81 @@
+// =============================================================================
+// servo_model.h : fixed-point model of the servo update
+// =============================================================================
+
+#ifndef SERVO_MODEL_H
+#define SERVO_MODEL_H
+
+#include <cstdint>
+
+namespace servo_model {
+
+enum Job { kStep = 0, kAcquire = 1, kTrack = 2, kHold = 3 };
+
+struct Gain {
+  uint32_t mant  = 0;  // 18 bits, unsigned
+  uint32_t shift = 0;  // 6 bits
+  uint32_t packed() const { return ((shift & 0x3F) << 18) | (mant & 0x3FFFF); }
+};
+
+struct Config {
+  uint64_t p_nom = 0;
+  Gain     kp_acq, ki_acq, kp_trk, ki_trk;
+  uint32_t i_max = 0;  // 31 bits
+  Gain     recip;
+};
+
+struct Request {
+  int      kind     = kAcquire;
+  uint32_t ts       = 0;
+  uint32_t corr     = 0;  // 24 bits
+  uint32_t ref_time = 0;
+};
+
+// Intermediate values of one update
+struct Trace {
+  int64_t c_loc  = 0;
+  int64_t c_f    = 0;
+  int32_t e_full = 0;
+  int64_t e      = 0;
+  int64_t term_i = 0;
+  int64_t term_p = 0;
+};
+
+class Servo {
+ public:
+  Servo(int fine_w, int period_w) : fine_w_(fine_w), period_w_(period_w) {}
+
+  // State OFF: integrator and estimate cleared, period word at P_NOM
+  void off(const Config &cfg);
+
+  // Correction in fine steps for the current estimate (steps 1 and 2)
+  int64_t corr_fine(uint32_t corr) const;
+
+  // One job, returns the trace
+  Trace run(const Config &cfg, const Request &req);
+
+  int64_t  integ() const { return integ_; }
+  int64_t  freq_est() const { return freq_est_; }
+  uint64_t period() const { return period_; }
+  int32_t  e_full() const { return e_full_; }
+  bool     step_taken() const { return step_; }
+  int32_t  step_value() const { return step_value_; }
+
+ private:
+  int64_t product_term(const Gain &g, int64_t e) const;
+
+  int      fine_w_;
+  int      period_w_;
+  int64_t  integ_      = 0;
+  int64_t  freq_est_   = 0;
+  uint64_t period_     = 0;
+  int32_t  e_full_     = 0;
+  bool     step_       = false;
+  int32_t  step_value_ = 0;
+};
+
+int64_t saturate(__int128 v, int bits);
+
+}  // namespace servo_model
+
+#endif

@@ -1,0 +1,521 @@
+// =============================================================================
+// vp_servo.sv : phase detector, PI loop and period word
+// =============================================================================
+
+`include "vp_assert.svh"
+
+module vp_servo
+  import vp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_en_i,
+
+    // Configuration
+    input cfg_t cfg_i,
+    input logic off_i,
+
+    // Job from the window
+    input logic       req_valid_i,
+    input servo_req_t req_i,
+
+    // Result
+    output logic       busy_o,
+    output logic       done_o,
+    output servo_res_t res_o,
+
+    // Time base
+    output period_t p_stage_o,
+    output logic    step_o,
+    output stime_t  step_val_o
+);
+
+  // ===========================================================================
+  // Widths and constants
+  // ===========================================================================
+
+  localparam int unsigned MUL_A_W = 18;
+  localparam int unsigned MUL_B_W = 18;
+  localparam int unsigned MUL_P_W = MUL_A_W + MUL_B_W;
+  localparam int unsigned ERR_W = 18;
+  localparam int unsigned FREQ_W = 18;
+  localparam int unsigned INTEG_W = 32;
+  localparam int unsigned ACC_W = 48;
+  localparam int unsigned SLICE_W = ACC_W / 2;
+  localparam int unsigned SCALED_W = MUL_P_W + PERIOD_FRAC_W;
+  localparam int unsigned LOC_W = CORR_W + 2;
+
+  localparam int unsigned CORR_SHIFT = 6;
+  localparam int unsigned CORR_MUL_SHIFT = 22;
+  localparam int unsigned CF_SHIFT = CORR_FRAC - FINE_W;
+  localparam logic signed [LOC_W-1:0] CF_ROUND = LOC_W'(1) <<< (CF_SHIFT - 1);
+  localparam int unsigned FREQ_I_SHIFT = INTEG_W - FREQ_W;
+
+  // ===========================================================================
+  // Sequencer states
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    SV_IDLE      = 4'd0,
+    SV_CORR_WAIT = 4'd1,
+    SV_CORR_ADD  = 4'd2,
+    SV_ERR       = 4'd3,
+    SV_KI_MUL    = 4'd4,
+    SV_KI_WAIT   = 4'd5,
+    SV_KI_TERM   = 4'd6,
+    SV_I_LOW     = 4'd7,
+    SV_I_HIGH    = 4'd8,
+    SV_I_CLAMP   = 4'd9,
+    SV_P_LOW     = 4'd10,
+    SV_P_HIGH    = 4'd11,
+    SV_KP_LOW    = 4'd12,
+    SV_KP_HIGH   = 4'd13,
+    SV_FINISH    = 4'd14
+  } servo_state_e;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Product times 2^(24 - shift), floored, saturated to the accumulator
+  function automatic logic signed [ACC_W-1:0] scale_term(logic signed [MUL_P_W-1:0] product,
+                                                         logic [5:0] shift);
+    logic signed [SCALED_W-1:0] scaled;
+    scaled = $signed({product, {PERIOD_FRAC_W{1'b0}}}) >>> shift;
+    if (scaled[SCALED_W-1:ACC_W-1] == '0 || scaled[SCALED_W-1:ACC_W-1] == '1) begin
+      return scaled[ACC_W-1:0];
+    end
+    return scaled[SCALED_W-1] ? {1'b1, {(ACC_W - 1) {1'b0}}} : {1'b0, {(ACC_W - 1) {1'b1}}};
+  endfunction
+
+  // Phase error saturated to 18 bits
+  function automatic logic signed [ERR_W-1:0] saturate_err(stime_t value);
+    if (value[TIME_W-1:ERR_W-1] == '0 || value[TIME_W-1:ERR_W-1] == '1) begin
+      return value[ERR_W-1:0];
+    end
+    return value[TIME_W-1] ? {1'b1, {(ERR_W - 1) {1'b0}}} : {1'b0, {(ERR_W - 1) {1'b1}}};
+  endfunction
+
+  // Frequency product shifted right and saturated to 18 bits
+  function automatic logic signed [FREQ_W-1:0] scale_freq(logic signed [MUL_P_W-1:0] product,
+                                                          logic [5:0] shift);
+    logic signed [MUL_P_W-1:0] shifted;
+    shifted = product >>> shift;
+    if (shifted[MUL_P_W-1:FREQ_W-1] == '0 || shifted[MUL_P_W-1:FREQ_W-1] == '1) begin
+      return shifted[FREQ_W-1:0];
+    end
+    return shifted[MUL_P_W-1] ? {1'b1, {(FREQ_W - 1) {1'b0}}} : {1'b0, {(FREQ_W - 1) {1'b1}}};
+  endfunction
+
+  // ===========================================================================
+  // Clock gate
+  // ===========================================================================
+
+  // Flops behind the gate, the multiplier stages included
+  localparam int unsigned MUL_PP_W = MUL_A_W - MUL_A_W / 2 + MUL_B_W;
+  localparam int unsigned MUL_FLOPS = 2 * MUL_PP_W + MUL_P_W + 2;
+  localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 3;
+  localparam int unsigned WORK_FLOPS = TIME_W + CORR_W + LOC_W + 2 * ACC_W + 2 + INTEG_W;
+  localparam int unsigned RESULT_FLOPS = TIME_W + INTEG_W + FREQ_W + PERIOD_W;
+  localparam int unsigned GATED_FLOPS = MUL_FLOPS + SEQ_FLOPS + WORK_FLOPS + RESULT_FLOPS;
+
+  servo_state_e state_d;
+  servo_state_e state_q;
+  logic         off_q;
+  logic         done_q;
+  logic         gate_en;
+  logic         clk_gated;
+
+  assign gate_en = req_valid_i | (state_q != SV_IDLE) | done_q | (off_i ^ off_q);
+
+  vp_clock_gate #(
+      .FLOPS(GATED_FLOPS)
+  ) u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_gated)
+  );
+
+  // ===========================================================================
+  // Gain selection
+  // ===========================================================================
+
+  servo_job_e kind_d;
+  servo_job_e kind_q;
+  gain_t      gain_i;
+  gain_t      gain_p;
+
+  assign gain_i = (kind_q == SJ_ACQ) ? cfg_i.ki_acq : cfg_i.ki_trk;
+  assign gain_p = (kind_q == SJ_ACQ) ? cfg_i.kp_acq : cfg_i.kp_trk;
+
+  // ===========================================================================
+  // Multiplier operands
+  // ===========================================================================
+
+  logic                      accept;
+  logic signed [INTEG_W-1:0] integ_q;
+  logic signed [ FREQ_W-1:0] freq_q;
+  logic signed [INTEG_W-1:0] integ_new_q;
+  stime_t                    err_q;
+  logic                      mul_valid;
+  logic        [MUL_A_W-1:0] mul_a;
+  logic signed [MUL_B_W-1:0] mul_b;
+  logic                      mul_valid_out;
+  logic signed [MUL_P_W-1:0] mul_p;
+
+  assign accept = req_valid_i & (state_q == SV_IDLE) & !off_i;
+
+  always_comb begin
+    mul_valid = 1'b0;
+    mul_a = '0;
+    mul_b = '0;
+    unique case (state_q)
+      SV_IDLE: begin
+        if (accept && req_i.kind != SJ_HOLD) begin
+          mul_valid = 1'b1;
+          mul_a = req_i.corr[CORR_W-1:CORR_SHIFT];
+          mul_b = freq_q;
+        end
+      end
+      SV_KI_MUL: begin
+        mul_valid = 1'b1;
+        mul_a = gain_i.mant;
+        mul_b = saturate_err(err_q);
+      end
+      SV_I_LOW: begin
+        mul_valid = 1'b1;
+        mul_a = gain_p.mant;
+        mul_b = saturate_err(err_q);
+      end
+      SV_KP_LOW: begin
+        // I fits 32 bits, so its top 18 bits need no saturation
+        mul_valid = 1'b1;
+        mul_a = cfg_i.recip.mant;
+        mul_b = integ_new_q[INTEG_W-1:FREQ_I_SHIFT];
+      end
+      default: ;
+    endcase
+  end
+
+  vp_mult18 #(
+      .A_W(MUL_A_W),
+      .B_W(MUL_B_W)
+  ) u_mult (
+      .clk_i  (clk_gated),
+      .rst_ni (rst_ni),
+      .valid_i(mul_valid),
+      .a_i    (mul_a),
+      .b_i    (mul_b),
+      .valid_o(mul_valid_out),
+      .p_o    (mul_p)
+  );
+
+  // ===========================================================================
+  // Correction to local fine steps
+  // ===========================================================================
+
+  logic        [CORR_W-1:0] corr_q;
+  logic signed [ LOC_W-1:0] loc_rounded;
+  logic signed [ LOC_W-1:0] cf_d;
+  logic signed [ LOC_W-1:0] cf_q;
+
+  assign loc_rounded = LOC_W'(corr_q) + LOC_W'(mul_p >>> CORR_MUL_SHIFT) + CF_ROUND;
+  assign cf_d = loc_rounded >>> CF_SHIFT;
+
+  // ===========================================================================
+  // Accumulator slices
+  // ===========================================================================
+
+  logic signed [  ACC_W-1:0] term_d;
+  logic signed [  ACC_W-1:0] term_q;
+  logic        [  ACC_W-1:0] acc_a;
+  logic        [  ACC_W-1:0] acc_b;
+  logic        [  ACC_W-1:0] acc_q;
+  logic                      slice_en;
+  logic                      slice_high;
+  logic        [SLICE_W-1:0] slice_a;
+  logic        [SLICE_W-1:0] slice_b;
+  logic        [  SLICE_W:0] slice_sum;
+  logic                      carry_q;
+  logic                      slice_ovf;
+  logic                      ovf_q;
+
+  always_comb begin
+    acc_a = '0;
+    acc_b = '0;
+    slice_en = 1'b1;
+    slice_high = 1'b0;
+    unique case (state_q)
+      SV_I_LOW, SV_I_HIGH: begin
+        acc_a = ACC_W'(integ_q);
+        acc_b = term_q;
+        slice_high = (state_q == SV_I_HIGH);
+      end
+      SV_P_LOW, SV_P_HIGH: begin
+        acc_a = ACC_W'(cfg_i.p_nom);
+        acc_b = ACC_W'(integ_new_q);
+        slice_high = (state_q == SV_P_HIGH);
+      end
+      SV_KP_LOW, SV_KP_HIGH: begin
+        acc_a = acc_q;
+        acc_b = term_q;
+        slice_high = (state_q == SV_KP_HIGH);
+      end
+      default: slice_en = 1'b0;
+    endcase
+  end
+
+  assign slice_a = slice_high ? acc_a[ACC_W-1:SLICE_W] : acc_a[SLICE_W-1:0];
+  assign slice_b = slice_high ? acc_b[ACC_W-1:SLICE_W] : acc_b[SLICE_W-1:0];
+  assign slice_sum = {1'b0, slice_a} + {1'b0, slice_b} + {{SLICE_W{1'b0}}, slice_high & carry_q};
+
+  // Signed overflow of the full sum, seen at the top slice
+  assign slice_ovf = (slice_a[SLICE_W-1] == slice_b[SLICE_W-1]) &&
+      (slice_sum[SLICE_W-1] != slice_a[SLICE_W-1]);
+
+  // ===========================================================================
+  // Clamps
+  // ===========================================================================
+
+  logic                      acc_negative;
+  logic                      acc_wide;
+  logic signed [INTEG_W-1:0] acc_integ;
+  logic signed [INTEG_W-1:0] integ_max;
+  logic signed [INTEG_W-1:0] integ_min;
+  logic signed [INTEG_W-1:0] integ_clamped;
+  period_t                   period_clamped;
+
+  // On overflow the true sign is the opposite of the stored one
+  assign acc_negative = acc_q[ACC_W-1] ^ ovf_q;
+  assign acc_wide = ovf_q || !(acc_q[ACC_W-1:INTEG_W-1] == '0 || acc_q[ACC_W-1:INTEG_W-1] == '1);
+  assign acc_integ = acc_q[INTEG_W-1:0];
+  assign integ_max = INTEG_W'(cfg_i.i_max);
+  assign integ_min = -integ_max;
+
+  always_comb begin
+    if (acc_wide) begin
+      integ_clamped = acc_negative ? integ_min : integ_max;
+    end else if (!acc_integ[INTEG_W-1] && acc_integ[INTEG_W-2:0] > cfg_i.i_max) begin
+      integ_clamped = integ_max;
+    end else if (acc_integ[INTEG_W-1] && ~acc_integ[INTEG_W-2:0] >= cfg_i.i_max) begin
+      integ_clamped = integ_min;
+    end else begin
+      integ_clamped = acc_integ;
+    end
+  end
+
+  always_comb begin
+    if (acc_negative) begin
+      period_clamped = '0;
+    end else if (ovf_q || acc_q[ACC_W-2:PERIOD_W] != '0) begin
+      period_clamped = '1;
+    end else begin
+      period_clamped = acc_q[PERIOD_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      SV_IDLE: begin
+        if (accept) begin
+          state_d = (req_i.kind == SJ_HOLD) ? SV_P_LOW : SV_CORR_WAIT;
+        end
+      end
+      SV_CORR_WAIT: state_d = SV_CORR_ADD;
+      SV_CORR_ADD:  state_d = SV_ERR;
+      SV_ERR:       state_d = (kind_q == SJ_STEP) ? SV_IDLE : SV_KI_MUL;
+      SV_KI_MUL:    state_d = SV_KI_WAIT;
+      SV_KI_WAIT:   state_d = SV_KI_TERM;
+      SV_KI_TERM:   state_d = SV_I_LOW;
+      SV_I_LOW:     state_d = SV_I_HIGH;
+      SV_I_HIGH:    state_d = SV_I_CLAMP;
+      SV_I_CLAMP:   state_d = SV_P_LOW;
+      SV_P_LOW:     state_d = SV_P_HIGH;
+      SV_P_HIGH:    state_d = (kind_q == SJ_HOLD) ? SV_FINISH : SV_KP_LOW;
+      SV_KP_LOW:    state_d = SV_KP_HIGH;
+      SV_KP_HIGH:   state_d = SV_FINISH;
+      SV_FINISH:    state_d = SV_IDLE;
+      default:      state_d = SV_IDLE;
+    endcase
+    if (off_i) begin
+      state_d = SV_IDLE;
+    end
+  end
+
+  assign kind_d = accept ? req_i.kind : kind_q;
+
+  // ===========================================================================
+  // Datapath registers
+  // ===========================================================================
+
+  always_comb begin
+    term_d = term_q;
+    if (state_q == SV_KI_TERM) begin
+      term_d = scale_term(mul_p, gain_i.shift);
+    end else if (state_q == SV_I_CLAMP) begin
+      term_d = scale_term(mul_p, gain_p.shift);
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (accept) begin
+      err_q  <= req_i.ts - req_i.ref_time;
+      corr_q <= req_i.corr;
+    end else if (state_q == SV_ERR) begin
+      err_q <= err_q - TIME_W'(cf_q);
+    end
+
+    if (state_q == SV_CORR_ADD) begin
+      cf_q <= cf_d;
+    end
+
+    term_q <= term_d;
+
+    if (slice_en && slice_high) begin
+      acc_q[ACC_W-1:SLICE_W] <= slice_sum[SLICE_W-1:0];
+      ovf_q <= slice_ovf;
+    end else if (slice_en) begin
+      acc_q[SLICE_W-1:0] <= slice_sum[SLICE_W-1:0];
+      carry_q <= slice_sum[SLICE_W];
+    end
+
+    if (accept) begin
+      integ_new_q <= integ_q;
+    end else if (state_q == SV_I_CLAMP) begin
+      integ_new_q <= integ_clamped;
+    end
+  end
+
+  // ===========================================================================
+  // Control and result registers
+  // ===========================================================================
+
+  stime_t  e_full_q;
+  period_t period_q;
+  logic    step_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SV_IDLE;
+      kind_q <= SJ_STEP;
+      off_q <= 1'b1;
+      done_q <= 1'b0;
+      step_q <= 1'b0;
+      e_full_q <= '0;
+      integ_q <= '0;
+      freq_q <= '0;
+      period_q <= '0;
+    end else begin
+      state_q <= state_d;
+      kind_q  <= kind_d;
+      off_q   <= off_i;
+      done_q  <= 1'b0;
+      step_q  <= 1'b0;
+
+      if (off_i) begin
+        integ_q  <= '0;
+        freq_q   <= '0;
+        period_q <= cfg_i.p_nom;
+      end else if (off_q) begin
+        period_q <= cfg_i.p_nom;
+      end else if (state_q == SV_ERR && kind_q == SJ_STEP) begin
+        done_q   <= 1'b1;
+        step_q   <= 1'b1;
+        e_full_q <= err_q - TIME_W'(cf_q);
+      end else if (state_q == SV_FINISH) begin
+        done_q   <= 1'b1;
+        integ_q  <= integ_new_q;
+        period_q <= period_clamped;
+        if (kind_q != SJ_HOLD) begin
+          e_full_q <= err_q;
+          freq_q   <= scale_freq(mul_p, cfg_i.recip.shift);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  // The period follows P_NOM in OFF and in the cycle that leaves it
+  assign p_stage_o = (off_i | off_q) ? cfg_i.p_nom : period_q;
+
+  assign busy_o = (state_q != SV_IDLE);
+  assign done_o = done_q;
+  assign step_o = step_q;
+  assign step_val_o = e_full_q;
+
+  assign res_o.e_full = e_full_q;
+  assign res_o.integ = integ_q;
+  assign res_o.freq_est = freq_q;
+  assign res_o.period = p_stage_o;
+
+  // ===========================================================================
+  // Unused signals
+  // ===========================================================================
+
+  logic unused_signals;
+
+  assign unused_signals = ^{
+    req_i.seq,
+    req_i.corr_valid,
+    cfg_i.en,
+    cfg_i.gate_en,
+    cfg_i.frame_m,
+    cfg_i.win,
+    cfg_i.win_grow,
+    cfg_i.guard,
+    cfg_i.holdover_limit,
+    cfg_i.lock_thresh,
+    cfg_i.lock_count,
+    cfg_i.phase_base,
+    cfg_i.mode,
+    cfg_i.dt_h,
+    cfg_i.dt_l,
+    cfg_i.min_pulse,
+    cfg_i.cal_start,
+    cfg_i.cal_log2,
+    cfg_i.cal_retry,
+    cfg_i.cal_timeout,
+    cfg_i.hop_default,
+    mul_valid_out
+  };
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef VP_NO_SVA
+  logic product_due;
+
+  assign product_due = (state_q inside {SV_CORR_ADD, SV_KI_TERM, SV_I_CLAMP}) ||
+      (state_q == SV_FINISH && kind_q != SJ_HOLD);
+`endif
+
+  `VP_ASSERT(ReqOnlyWhenIdle, req_valid_i |-> !busy_o, clk_i, rst_ni)
+  `VP_ASSERT(DoneInTime, accept |-> ##[1:SERVO_MAX_CYCLES] (done_o || off_i), clk_i, rst_ni)
+  `VP_ASSERT(DonePulse, done_o |=> !done_o, clk_i, rst_ni)
+  `VP_ASSERT(StepOnlyForStep, step_o |-> done_o && kind_q == SJ_STEP, clk_i, rst_ni)
+  `VP_ASSERT(IntegInRange,
+             state_q == SV_I_CLAMP |-> integ_clamped <= integ_max && integ_clamped >= integ_min,
+             clk_i, rst_ni)
+  `VP_ASSERT(ProductReady, product_due |-> mul_valid_out, clk_i, rst_ni)
+  `VP_ASSERT(OffIdle, off_q |-> state_q == SV_IDLE && !done_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(BusyKnown, busy_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(StepKnown, step_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(PeriodKnown, p_stage_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(ResultKnown, done_o ? res_o : '0, clk_i, rst_ni)
+  `VP_COVER(CoverIntegClamp, state_q == SV_I_CLAMP && integ_clamped != acc_integ, clk_i, rst_ni)
+  `VP_COVER(CoverPeriodClamp, state_q == SV_FINISH && period_clamped != acc_q[PERIOD_W-1:0], clk_i,
+            rst_ni)
+  `VP_COVER(CoverAbandon, busy_o && off_i, clk_i, rst_ni)
+
+endmodule
