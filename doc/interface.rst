@@ -338,7 +338,7 @@ local sequence counter takes the received sequence plus the number of local
 frame boundaries passed since the latched boundary. The expected sequences of
 windows already queued move by the same amount. The same rule sets the
 counter when a step is taken. Sequence jumps are not counted before the
-first step.
+first step, and after it they drop a pending command in every state.
 
 6 Servo
 =======
@@ -485,7 +485,8 @@ active phase sits at its target.
 8.2 Phase-count commands
 ------------------------
 
-A valid command (new N at sequence S) in an accepted frame is armed. A repeat
+A valid command (new N at sequence S) in an accepted frame is armed. The
+master carries a command in the frames before S and not in frame S itself. A repeat
 of the pending command changes nothing, and a different one replaces it. The
 command applies at the local frame boundary at which the local sequence
 counter becomes S and raises CMD_APPLY, also when frame S itself is late or
