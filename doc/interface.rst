@@ -215,8 +215,10 @@ at its end, with the leading-edge timestamp. A frame is CRC-valid when its
 CRC matches, it has no code violation, it is not malformed and its leading
 edge was paired with a TDC report.
 
-The receiver accepts a new leading edge from the end of the MIN_GAP_BITS gap
-after the previous frame's last chip. It does not respond to a rising
+The receiver accepts a new leading edge from 21 cycles after the previous
+frame's last chip, three cycles before the end of the MIN_GAP_BITS gap, to
+absorb sampler slip and jitter. After a rejected frame it takes a new leading
+edge only once the line has been low for 16 cycles. It does not respond to a rising
 transition that comes while its enable is low, and when the enable rises in
 the middle of a frame the partial frame is rejected as a code violation.
 
@@ -565,29 +567,32 @@ so complementary edges never fall in the same cycle.
 
 MINP = max(MIN_PULSE, 2^(FINE_W+1)) is the minimum on-time of a leg. Each
 phase carries from period to period whether s is high at the valley (s_V) and
-the time f_prev at which s last fell. A period is clamped as follows, in this
-order:
+the time L at which the low side last turned on or will turn on, that is the
+last fall of s plus the DT_L committed with it. A period is clamped as
+follows, in this order:
 
 1. 0 % when W < DT_H + MINP. s is low for the whole period. If s_V is high, s
-   falls at V.
-2. 100 % when the off-time is under DT_L + MINP. The off-time is T_i − W, and
-   in triangle mode with s_V low it is also rise − f_prev when that is
-   smaller (the off-time across the valley, including any offset step). s is
-   high for the whole period. If s_V is low, s rises at
-   r = max(V, f_prev + DT_L + MINP), so that a low-side pulse that has started,
-   or is pending from the previous period, is kept for MINP and never cut.
-3. Otherwise s rises at rise if s_V is low, and falls at fall.
+   falls at V and L becomes V + DT_L. If s_V is low, L is kept.
+2. 100 % when the off-time T_i − W is under DT_L + MINP, or when s_V is low and
+   rise < L + MINP (the low-side pulse across the valley would be short, which
+   includes an offset step and a change of mode or DT_L). s is high for the
+   whole period. If s_V is low, s rises at r = max(V, L + MINP), so that a
+   low-side pulse that has started, or is pending from the previous period, is
+   kept for MINP and never cut.
+3. Otherwise s rises at rise if s_V is low, and falls at fall, and L becomes
+   fall + DT_L.
 
 The high side's on-time is then at least MINP and the low side's as well, and
-complementary legs are never on together.
+complementary legs are never on together. In triangle mode with unchanged
+settings the second test of rule 2 is the off-time across the valley,
+rise − (fall of the previous period) < DT_L + MINP.
 
 10.3 Start and stop
 -------------------
 
 A phase runs when it is active, CTRL.GATE_EN is set, the block is locked and
 its fault latch is clear. It starts at its first valley V at which this holds
-at the commit point, with s_V low and f_prev = V − DT_L, so its low side
-turns on at V. A phase that stops running at a valley has both legs forced
+at the commit point, with s_V low and L = V, so its low side turns on at V. A phase that stops running at a valley has both legs forced
 off from that valley. A fault, LOS, OFF or a cleared CTRL.GATE_EN forces both
 legs off at once (section 12), and the phase restarts at a later valley.
 
