@@ -40,7 +40,7 @@ OPERATORS = [
     ("data", r"~", ""),
 ]
 
-CONTROL_HINT = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||state|_d = |\?")
+CONTROL_HINT = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||state|_d = |_q <= |\?|1'b[01]")
 
 
 def body_lines(path):
@@ -52,17 +52,30 @@ def body_lines(path):
         if number <= start + 1 or not code.strip():
             continue
         if re.search(r"`VP_|assert|cover|\$error|\$display|localparam|parameter|"
-                     r"typedef|import|include|logic \[|^\s*(input|output)", code):
+                     r"typedef|import|include|^\s*(logic|input|output|wire)\b", code):
             continue
         out.append((number, text))
     return out
 
 
+def mask_selects(code):
+    # Bit selects stay untouched: blank their contents for the search
+    out, depth = [], 0
+    for char in code:
+        if char == "[":
+            depth += 1
+        elif char == "]":
+            depth -= 1
+        out.append(" " if depth > 0 and char not in "[]" else char)
+    return "".join(out)
+
+
 def applicable(text):
     code = text.split("//", 1)[0]
+    masked = mask_selects(code)
     found = []
     for klass, pattern, repl in OPERATORS:
-        match = re.search(pattern, code)
+        match = re.search(pattern, masked)
         if match:
             new = code[:match.start()] + repl + code[match.end():]
             found.append((klass, code, new))
@@ -94,9 +107,11 @@ def main():
         faults = applicable(text)
         if not faults:
             continue
-        wanted = "control" if CONTROL_HINT.search(text.split("//", 1)[0]) else "data"
-        pick = [f for f in faults if f[0] == wanted] or faults
-        (control if wanted == "control" else data).append((number, pick))
+        # The line's class is where it sits: a decision or state update is
+        # control logic, anything else the datapath
+        klass = "control" if CONTROL_HINT.search(text.split("//", 1)[0]) else "data"
+        pick = [(klass, old, new) for _, old, new in faults]
+        (control if klass == "control" else data).append((number, pick))
 
     half = args.number // 2
     chosen = []
