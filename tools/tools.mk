@@ -10,4 +10,16 @@ LAYPNR   ?= laypnr
 # Elaboration: no latch outside the clock gate, no loop, no undriven or
 # multiply driven net
 ELAB_CMD = $(GATESYN) lint --top vp_top --rules chip --no-latches \
-           --blackbox vp_clock_gate -I rtl -f $(RTL_F)
+           --blackbox vp_clock_gate -I rtl -F $(RTL_F)
+
+# Synthesis of one module at the slow corner:
+# $(call SYNTH_RUN,top,file list,constraints,output folder[,ideal_clock])
+FLOW_HOME     ?= $(error FLOW_HOME must name the OpenROAD flow scripts)
+SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_THREADS ?= 8
+SYNTH_RUN      = mkdir -p $(4) && \
+                 $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) \
+                   $(SYNTH_LIB_DIR) $(SYNTH_THREADS) $(5) \
+                   VP_NPH=$(NPH) VP_FINE_W=$(FINE_W) > $(4)/synth.log 2>&1 \
+                 || (tail -20 $(4)/synth.log; exit 1); \
+                 grep -h 'FLOW-040' $(4)/synth.log; cat $(4)/summary.txt
