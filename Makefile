@@ -110,3 +110,20 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+SYNTH_SDC  := syn/constraints.sdc
+
+.PHONY: synth synth-unit
+
+# Chip at its ports with the estimated clock tree
+synth:
+	@$(call SYNTH_RUN,vp_top,$(RTL_F),$(SYNTH_SDC),$(BUILD)/synth)
+
+# One unit, with an ideal clock so that its port budgets hold
+synth-unit:
+	$(if $(UNIT),,$(error UNIT must name a module with a file list in rtl/))
+	@$(call SYNTH_RUN,$(UNIT),rtl/$(UNIT).f,$(SYNTH_SDC),$(BUILD)/synth_$(UNIT),ideal_clock)

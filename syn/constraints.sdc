@@ -9,7 +9,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # Ports other than the clock and the asynchronous inputs
 set async_inputs [get_ports {rst_ni up_rx_i dn_rx_i fault_i*}]
-set sync_inputs  [remove_from_collection [all_inputs] [concat [get_ports clk_i] $async_inputs]]
+set sync_inputs  [delete_from_list [all_inputs] [concat [get_ports clk_i] $async_inputs]]
 
 # Separate minimum and maximum delays on every port
 set_input_delay  -max [expr {0.30 * $clk_period}] -clock clk $sync_inputs
