@@ -220,7 +220,8 @@ frame's last chip, three cycles before the end of the MIN_GAP_BITS gap, to
 absorb sampler slip and jitter. After a rejected frame it takes a new leading
 edge only once the line has been low for 16 cycles. It does not respond to a rising
 transition that comes while its enable is low, and when the enable rises in
-the middle of a frame the partial frame is rejected as a code violation.
+the middle of a frame the partial frame is rejected as a code violation. A
+frame in progress when the enable falls is abandoned without a report.
 
 Each rejected frame raises exactly one error, in this order of precedence:
 TDC_MISS (no TDC report), CODE_ERR (code violation, truncation or malformed),
@@ -514,7 +515,9 @@ and stop at their next valley. Phases that stay active move toward their new
 targets by exactly T >> 6 fine steps per period, in a straight line that
 never wraps through T, and land on the target with the last, shorter step.
 The offset of period k + 1 is computed at the reference commit point of
-period k. Newly added phases start at their own targets in period
+period k, and period k_a already takes the first step. A command armed after
+the reference commit point of the last period before its boundary still
+applies its N at that boundary, and its re-spread starts one period later. Newly added phases start at their own targets in period
 k_a + D, with
 
 .. code-block:: text

@@ -17,7 +17,10 @@ delay-line cells, and measures gate edges in double precision. The hardest
 units also have their own testbenches with independent models: the link
 receiver, the servo, the planner, and the modulator with the gate outputs.
 Expected values come from these models and never from the RTL. Where a model
-and the RTL disagree, the specification decides which is fixed.
+and the RTL disagree, the specification decides which is fixed. The writer of
+the modgate testbench once saw the body of vp_gate_out by mistake, so that
+testbench is not strictly blind to it; its model follows section 10 of the
+specification.
 
 Every test is self-checking, runs on fixed seeds with assertions enabled and
 from a random initial state, and ends on a cycle watchdog. ``make test`` runs

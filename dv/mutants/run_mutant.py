@@ -4,7 +4,8 @@
 # =============================================================================
 """Exit 0 when the mutant is killed (its test fails on a check or on the
 testbench's cycle watchdog), 1 when it survives or the run times out, 2 when
-its line is gone and 3 when the copy does not build.
+its line is gone, 3 when the copy does not build and 4 when this script
+fails.
 
 Usage: run_mutant.py ID [--build DIR]
 """
@@ -30,7 +31,7 @@ def main():
     row = next(r for r in rows if r[0] == args.mid)
     mid, unit, file, line, klass, old, new, test = row[:8]
 
-    work = Path(args.build) / mid
+    work = (Path(args.build) / mid).resolve()
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for item in ("rtl", "dv", "tools", "Makefile"):
@@ -82,4 +83,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except Exception as error:  # a crash of this script is no verdict
+        print("run_mutant: %s" % error)
+        sys.exit(4)

@@ -64,6 +64,7 @@ struct Expect {
   long        deadline     = 0;  // report by this cycle
   std::vector<Seen> seen;
   std::vector<long> edges;
+  bool              busy_mid = false;  // busy_o halfway through the frame
 };
 
 // =============================================================================
@@ -435,7 +436,7 @@ int main(int argc, char **argv) {
     ++fails;
   };
 
-  // CRC check value of the specification
+  // CRC-16/CCITT check value
   {
     std::vector<int> bits;
     for (const char *p = "123456789"; *p; ++p)
@@ -514,6 +515,10 @@ int main(int argc, char **argv) {
       else
         ++stray_edges;
     }
+    if (in_frame) {
+      Expect &f = st.frames[frame_pos];
+      if (n == (f.lead_sample + f.earliest) / 2) f.busy_mid = top->busy_o;
+    }
     if (top->done_o) {
       Seen s;
       s.cycle = n;
@@ -584,6 +589,7 @@ int main(int argc, char **argv) {
         if (s.crc_ok != want_crc) why += "crc_ok wrong; ";
         if (s.cycle < e.earliest || s.cycle > e.deadline) why += "report time; ";
         if (e.edges.size() != 1) why += "edge_o count " + std::to_string(e.edges.size()) + "; ";
+        if (!e.busy_mid) why += "busy_o low mid-frame; ";
         if (!why.empty()) why += "seen " + seen_str(s);
         break;
       }
