@@ -646,6 +646,33 @@ forwarded. The transmitter places the leading edge at a clock edge, so its
 launch time has a fine part of 0. M periods must exceed the chain latency
 (about one frame length per hop) plus the window.
 
+A frame reported in cycle r is launched at the edge that starts cycle r + 7
+when ``dn_tx_o`` is idle. When a calibration request is still on the line,
+the frame waits for it and its minimum gap, and is launched 5 cycles after
+the earliest edge the gap allows. The residence is computed for the actual
+launch cycle, so the wait does not change the accuracy. The forwarded
+correction is formed as listed below.
+
+.. table:: Forwarded correction
+
+   ====  ====================================================================
+   Step  Operation
+   ====  ====================================================================
+   1     res = launch − ts, in local fine steps
+   2     res_m = res − ((res · y) >> 28), in master fine steps
+   3     corr_out = corr + HOP + res_m · 2^(7 − FINE_W), saturated to
+         2^24 − 1
+   ====  ====================================================================
+
+HOP is the hop delay in use (HOP_DELAY). y and HOP are taken 6 cycles
+before the launch. The downstream hop calibration is complete once a calibration
+run has ended since reset, with CAL_DONE or CAL_FAIL. The type, sequence,
+active count and command fields are sent unchanged.
+
+The forwarder holds one SYNC frame. A SYNC frame reported before the previous
+one has been launched is not forwarded. This does not happen with frames
+spaced as the master sends them.
+
 12.2 Hop calibration
 --------------------
 
@@ -666,10 +693,99 @@ for the run, after which CAL_FAIL is raised and the last good value or
 HOP_DEFAULT is used. A repeated request waits for the next forwarded SYNC
 frame, flagged CAL_FOLLOWS, because the responder's hold may have ended. Each
 request carries a new exchange tag in its sequence field, the response
-returns it, and a response whose tag is not the one awaited is discarded. A run in progress keeps the old value in use until it
-completes and raises CAL_DONE. A forwarded SYNC frame has priority over a
-request on ``dn_tx_o``. A module reset alone keeps working, because the hop
-above it is calibrated by its upstream neighbour.
+returns it, and a response whose tag is not the one awaited is discarded. A
+run in progress keeps the old value in use until it completes and raises
+CAL_DONE. A forwarded SYNC frame has priority over a request on
+``dn_tx_o``. A module reset alone keeps working, because the hop above it is
+calibrated by its upstream neighbour.
+
+12.3 Calibration runs
+---------------------
+
+The first run starts in the cycle after FREQ_SETTLED is first seen set after
+reset, unless a run is already in progress. Every later run starts on
+CAL_CTRL.START, and a START written during a run is ignored. LOG2, RETRY and
+TIMEOUT are sampled when a run starts, so a write to CAL_CTRL during a run
+applies to the next one. STATUS.CAL_BUSY and ``dn_rx_en_o`` are high from the
+start of a run to its end.
+
+The first request of a run and every repeated request wait for the next
+forwarded SYNC frame, without a time limit, and follow it with CAL_FOLLOWS
+set in that frame. After a good response the next request is sent at once. A
+forwarded SYNC frame launched while any request waits to be sent carries
+CAL_FOLLOWS, and the request follows it. The exchange tag is an 8-bit count
+that advances by one for every request, repeats included.
+
+A response is good when it is a CRC-valid CAL_RESP with the awaited tag,
+reported in cycles L + 1 to L + TIMEOUT, where L is the cycle in which the
+request was launched. A frame on ``dn_rx_i`` that is not CRC-valid fails the
+exchange at once. A CRC-valid frame of another type or with another tag is
+ignored, and the wait goes on. When no good response has been reported by
+cycle L + TIMEOUT, the exchange fails in cycle L + TIMEOUT + 1. A failed
+exchange is repeated, and the run fails at the failed exchange that follows
+RETRY repeats. The outcomes of a run are listed below.
+
+.. table:: Calibration outcomes
+
+   =======  ===========================  ======================================
+   Outcome  Condition                    Effect
+   =======  ===========================  ======================================
+   done     2^LOG2 good exchanges        the new hop delay is in use and in
+                                         HOP_DELAY, STATUS.CAL_DONE is set and
+                                         CAL_DONE is raised
+   fail     RETRY + 1 failed exchanges   the hop delay in use is unchanged and
+                                         CAL_FAIL is raised
+   =======  ===========================  ======================================
+
+Every run raises exactly one of the two events. Once set, STATUS.CAL_DONE
+stays set until reset. Until the first run is done the hop delay in use is
+HOP_DEFAULT, and a write to HOP_DEFAULT applies at once.
+
+12.4 Hop delay arithmetic
+-------------------------
+
+The hop delay of a done run is computed from its 2^LOG2 good exchanges as
+listed below. The round trips are summed in local fine steps and the
+turnarounds in correction units, and y is taken after the last exchange.
+Shifts round toward minus infinity as in section 6.1.
+
+.. table:: Hop delay arithmetic
+
+   ====  ====================================================================
+   Step  Operation
+   ====  ====================================================================
+   1     S_rtt = Σ (t4 − t1), in local fine steps
+   2     S_turn = Σ turnaround, in correction units
+   3     S_m = S_rtt − ((S_rtt · y) >> 28)
+   4     D = S_m · 2^(7 − FINE_W) − S_turn
+   5     HOP = D >> (LOG2 + 1), clamped to 0 .. 2^24 − 1
+   ====  ====================================================================
+
+12.5 Responder
+--------------
+
+A module answers every CRC-valid CAL_REQ that its upstream receiver reports,
+except one that arrives while its previous response is in progress, which is
+not answered. A response is in progress from the report of its request to
+the end of its minimum gap. A request reported in cycle r is answered with a
+CAL_RESP launched at the edge that starts cycle r + 6 when ``up_tx_o`` is
+idle. The response carries the request's tag and the turnaround, formed as
+listed below with y taken 5 cycles before the launch.
+
+.. table:: Turnaround
+
+   ====  ====================================================================
+   Step  Operation
+   ====  ====================================================================
+   1     turn = t3 − t2, in local fine steps
+   2     turn_m = turn − ((turn · y) >> 28)
+   3     turnaround = turn_m · 2^(7 − FINE_W), clamped to 0 .. 2^24 − 1
+   ====  ====================================================================
+
+The upstream receiver is held on from the report of the request until
+CAL_HOLD_CYCLES cycles after the end of the response's minimum gap, so that
+a request that follows at once is received. A module in OFF has its
+receiver off and answers nothing.
 
 13 Registers
 ============
@@ -686,7 +802,12 @@ to it has no effect. A write to a read-only register is ignored without
 error. Fields not listed read as 0.
 
 Access types are RW (read and write), RO (read only), W1C (write 1 to clear a
-bit), WC (any write clears the register) and W1S (write 1 to start, reads 0).
+bit), WC (any write clears the register, whatever ``pstrb_i`` holds) and W1S
+(write 1 to start, reads 0). Read data is driven combinationally from
+``paddr_i`` in the access phase. P_NOM_FRAC reads the value last written to it,
+which takes effect with the next P_NOM_INT write. Signed fields narrower than
+32 bits read with 0 in the bits above them. PHASE_STATUS.ACTIVE shows the
+phases active in the next reference period.
 
 13.2 Map
 --------
