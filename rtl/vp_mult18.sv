@@ -22,49 +22,104 @@ module vp_mult18 #(
   // Widths
   // ===========================================================================
 
-  localparam int unsigned HALF_W = A_W / 2;
-  localparam int unsigned HIGH_W = A_W - HALF_W;
-  localparam int unsigned PP_W = HIGH_W + B_W;
-  localparam int unsigned UPPER_W = P_W - HALF_W;
+  // Stage 1 reduces the rows to carry-save form and resolves the low bits,
+  // stage 2 adds the upper UPPER_W bits
+  localparam int unsigned UPPER_W = 24;
+  localparam int unsigned LOW_W = P_W - UPPER_W;
+  localparam int unsigned ROWS = A_W + 1;
+
+  // 3:2 levels that bring ROWS rows down to two
+  function automatic int unsigned csa_levels(int unsigned rows);
+    int unsigned levels = 0;
+    while (rows > 2) begin
+      rows = rows - rows / 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned LEVELS = csa_levels(ROWS);
+
+  // Each row a_j * b has its sign bit inverted, which adds 2^(B_W-1) per row.
+  // The constant row takes the sum of those back out.
+  localparam logic [P_W-1:0] SIGN_FIX = P_W'(-((P_W'(1) << A_W) - P_W'(1)) << (B_W - 1));
 
   // ===========================================================================
-  // Stage 1: partial products of the two halves of a
+  // Stage 1: partial products, carry-save tree and low bits
   // ===========================================================================
 
-  logic signed [PP_W-1:0] a_low_ext;
-  logic signed [PP_W-1:0] a_high_ext;
-  logic signed [PP_W-1:0] b_ext;
-  logic signed [PP_W-1:0] pp_low_d;
-  logic signed [PP_W-1:0] pp_low_q;
-  logic signed [PP_W-1:0] pp_high_d;
-  logic signed [PP_W-1:0] pp_high_q;
+  logic [ROWS-1:0][P_W-1:0] rows;
+  logic [ P_W-1:0]          csa_sum;
+  logic [ P_W-1:0]          csa_carry;
+  logic [ LOW_W:0]          low_sum;
 
-  assign a_low_ext = PP_W'(a_i[HALF_W-1:0]);
-  assign a_high_ext = PP_W'(a_i[A_W-1:HALF_W]);
-  assign b_ext = PP_W'(b_i);
+  always_comb begin
+    for (int j = 0; j < A_W; j++) begin
+      if (a_i[j]) begin
+        rows[j] = P_W'({~b_i[B_W-1], b_i[B_W-2:0]}) << j;
+      end else begin
+        rows[j] = P_W'({1'b1, {(B_W - 1) {1'b0}}}) << j;
+      end
+    end
+    rows[A_W] = SIGN_FIX;
+  end
 
-  assign pp_low_d = a_low_ext * b_ext;
-  assign pp_high_d = a_high_ext * b_ext;
+  // Wallace tree: every level turns each group of three rows into two
+  always_comb begin
+    logic [ROWS-1:0][P_W-1:0] work;
+    logic [ROWS-1:0][P_W-1:0] next;
+    int unsigned count;
+    int unsigned groups;
+
+    work  = rows;
+    count = ROWS;
+    for (int level = 0; level < LEVELS; level++) begin
+      groups = count / 3;
+      next   = work;
+      for (int g = 0; g < ROWS / 3; g++) begin
+        if (g < groups) begin
+          next[2*g] = work[3*g] ^ work[3*g+1] ^ work[3*g+2];
+          next[2*g+1] = ((work[3*g] & work[3*g+1]) | (work[3*g] & work[3*g+2]) |
+                         (work[3*g+1] & work[3*g+2])) << 1;
+        end
+      end
+      for (int r = 0; r < ROWS; r++) begin
+        if (r >= 3 * groups && r < count) begin
+          next[r-groups] = work[r];
+        end
+      end
+      count = count - groups;
+      work  = next;
+    end
+    csa_sum   = work[0];
+    csa_carry = work[1];
+  end
+
+  assign low_sum = (LOW_W + 1)'(csa_sum[LOW_W-1:0]) + (LOW_W + 1)'(csa_carry[LOW_W-1:0]);
+
+  logic [UPPER_W-1:0] sum_q;
+  logic [UPPER_W-1:0] carry_q;
+  logic [  LOW_W-1:0] low_q;
+  logic               cin_q;
 
   always_ff @(posedge clk_i) begin
-    pp_low_q  <= pp_low_d;
-    pp_high_q <= pp_high_d;
+    sum_q   <= csa_sum[P_W-1:LOW_W];
+    carry_q <= csa_carry[P_W-1:LOW_W];
+    low_q   <= low_sum[LOW_W-1:0];
+    cin_q   <= low_sum[LOW_W];
   end
 
   // ===========================================================================
-  // Stage 2: shifted sum
+  // Stage 2: upper add
   // ===========================================================================
 
-  logic signed [UPPER_W-1:0] upper_sum;
-  logic signed [    P_W-1:0] p_d;
-  logic signed [    P_W-1:0] p_q;
+  logic [UPPER_W-1:0] upper_sum;
+  logic [    P_W-1:0] p_q;
 
-  // The low HALF_W bits pass straight through, so the adder is UPPER_W wide
-  assign upper_sum = UPPER_W'(pp_high_q) + UPPER_W'(pp_low_q >>> HALF_W);
-  assign p_d = {upper_sum, pp_low_q[HALF_W-1:0]};
+  assign upper_sum = sum_q + carry_q + UPPER_W'(cin_q);
 
   always_ff @(posedge clk_i) begin
-    p_q <= p_d;
+    p_q <= {upper_sum, low_q};
   end
 
   assign p_o = p_q;

@@ -46,12 +46,14 @@ module vp_planner
   localparam int unsigned RECIP_FRAC = 30;
   localparam int unsigned RECIP_W = RECIP_FRAC + 1;
 
-  // Digit-serial period times reciprocal
-  localparam int unsigned DIGITS = 3;
+  // Digit-serial period times reciprocal, final add in two halves
+  localparam int unsigned DIGITS = 2;
   localparam int unsigned DIGIT_W = (PERIOD_INT_W + DIGITS - 1) / DIGITS;
   localparam int unsigned T_PAD_W = DIGITS * DIGIT_W;
   localparam int unsigned HIGH_W = RECIP_FRAC;
   localparam int unsigned CSA_W = RECIP_FRAC + DIGIT_W;
+  localparam int unsigned HIGH_LOW_W = HIGH_W / 2;
+  localparam int unsigned HIGH_TOP_W = HIGH_W - HIGH_LOW_W;
 
   // T/N kept with the fraction bits that fit in 32
   localparam int unsigned BASE_FRAC = TIME_W - PERIOD_INT_W;
@@ -73,14 +75,22 @@ module vp_planner
   localparam int unsigned WAIT_W = 12;
   localparam int unsigned N_MUL_W = 5;
 
-  // Record pipeline after capture: digits, final add, targets, commit
-  localparam int unsigned STAGES = DIGITS + 3;
-  localparam int unsigned ST_FINAL = DIGITS;
-  localparam int unsigned ST_TARGET = DIGITS + 1;
-  localparam int unsigned ST_COMMIT = DIGITS + 2;
-  localparam int unsigned ST_DIFF = 0;
-  localparam int unsigned ST_SPREAD = 1;
-  localparam int unsigned ST_DELAY = 2;
+  // Record pipeline after capture: digits, final add low and high, target
+  // rows, target add, commit. The start delay runs beside it.
+  localparam int unsigned STAGES = DIGITS + 5;
+  localparam int unsigned ST_FINAL_LOW = DIGITS;
+  localparam int unsigned ST_FINAL = DIGITS + 1;
+  localparam int unsigned ST_ROWS = DIGITS + 2;
+  localparam int unsigned ST_TARGET = DIGITS + 3;
+  localparam int unsigned ST_COMMIT = DIGITS + 4;
+  localparam int unsigned ST_DIFF_LOW = 0;
+  localparam int unsigned ST_DIFF = 1;
+  localparam int unsigned ST_SPREAD = 2;
+  localparam int unsigned ST_DELAY = 3;
+
+  // Reciprocal difference in two halves
+  localparam int unsigned DIFF_LOW_W = (RECIP_W + 1) / 2;
+  localparam int unsigned DIFF_HIGH_W = RECIP_W - DIFF_LOW_W;
 
   // Boundary history and report delay
   localparam int unsigned HIST_DEPTH = 4;
@@ -101,17 +111,27 @@ module vp_planner
   logic [T_PAD_W-1:0] digits_q, digits_d;
   nact_t n_next_q, n_next_d;
   logic [RECIP_W-1:0] recip_q, recip_d;
-  logic [4:0] base_idx_q, base_idx_d;
+  logic [NPH-1:0][G_W-1:0] g_index_q, g_index_d;
   logic slew_q, slew_d;
   logic [HIGH_W-1:0] acc_sum_q, acc_sum_d;
   logic [HIGH_W-1:0] acc_carry_q, acc_carry_d;
   logic acc_cin_q, acc_cin_d;
   logic [T_PAD_W-1:0] acc_low_q, acc_low_d;
+  logic [HIGH_LOW_W-1:0] high_low_q, high_low_d;
+  logic high_cin_q, high_cin_d;
   time_t quot_q, quot_d;
+  pint_t [NPH-1:0] t_sum_q, t_sum_d;
+  pint_t [NPH-1:0] t_carry_q, t_carry_d;
+  logic [NPH-1:0] t_cin_q, t_cin_d;
   pint_t [NPH-1:0] target_q, target_d;
   logic [NPH-1:0][EDGE_W-1:0] step_up_q, step_up_d;
   logic [NPH-1:0][EDGE_W-1:0] step_down_q, step_down_d;
   logic [NPH-1:0] off_high_q, off_high_d;
+  logic [RECIP_W-1:0] recip_plan_q, recip_plan_d;
+  logic [DIFF_LOW_W-1:0] diff_up_q, diff_up_d;
+  logic [DIFF_LOW_W-1:0] diff_down_q, diff_down_d;
+  logic borrow_up_q, borrow_up_d;
+  logic borrow_down_q, borrow_down_d;
   logic [RECIP_W-1:0] recip_diff_q, recip_diff_d;
   logic [N_MUL_W-1:0] n_min_q, n_min_d;
   logic [D_BASE_W-1:0] delay_base_q, delay_base_d;
@@ -152,17 +172,27 @@ module vp_planner
         digits_q,
         n_next_q,
         recip_q,
-        base_idx_q,
+        g_index_q,
         slew_q,
         acc_sum_q,
         acc_carry_q,
         acc_cin_q,
         acc_low_q,
+        high_low_q,
+        high_cin_q,
         quot_q,
+        t_sum_q,
+        t_carry_q,
+        t_cin_q,
         target_q,
         step_up_q,
         step_down_q,
         off_high_q,
+        recip_plan_q,
+        diff_up_q,
+        diff_down_q,
+        borrow_up_q,
+        borrow_down_q,
         recip_diff_q,
         n_min_q,
         delay_base_q,
@@ -221,7 +251,6 @@ module vp_planner
   nact_t n_base;
   nact_t n_next;
   logic [RECIP_W-1:0] recip_next;
-  logic [RECIP_W-1:0] recip_plan;
 
   assign seq_ahead = rec_i.seq + seq_t'(1);
   assign cmd_due = cmd_pending_q && (cmd_late_q || (cmd_seq_q == seq_ahead));
@@ -247,13 +276,6 @@ module vp_planner
       .recip_o(recip_next)
   );
 
-  vp_recip_rom #(
-      .RECIP_W(RECIP_W)
-  ) u_recip_plan (
-      .n_i    (plan_n_q),
-      .recip_o(recip_plan)
-  );
-
   // ===========================================================================
   // Record capture
   // ===========================================================================
@@ -263,13 +285,15 @@ module vp_planner
     period_d = period_q;
     n_next_d = n_next_q;
     recip_d = recip_q;
-    base_idx_d = base_idx_q;
+    g_index_d = g_index_q;
     slew_d = slew_q;
     if (rec_valid_i) begin
       period_d = rec_i.p_int;
       n_next_d = n_next;
-      recip_d = recip_next;
-      base_idx_d = phase_base_i;
+      recip_d  = recip_next;
+      for (int i = 0; i < NPH; i++) begin
+        g_index_d[i] = G_W'(phase_base_i) + G_W'(i);
+      end
       slew_d = locked_i && (state_i != ST_ACQUIRE);
     end
   end
@@ -326,10 +350,20 @@ module vp_planner
     end
   end
 
-  // Final high add and truncation of T*R(N) to T/N
-  assign high_sum = acc_sum_q + acc_carry_q + HIGH_W'(acc_cin_q);
-  assign product  = {high_sum, acc_low_q};
-  assign quot_d   = stage_q[ST_FINAL] ? TIME_W'(product >> BASE_SHIFT) : quot_q;
+  // Final high add over two cycles and truncation of T*R(N) to T/N
+  logic [  HIGH_LOW_W:0] high_low;
+  logic [HIGH_TOP_W-1:0] high_top;
+
+  assign high_low = (HIGH_LOW_W + 1)'(acc_sum_q[HIGH_LOW_W-1:0]) +
+      (HIGH_LOW_W + 1)'(acc_carry_q[HIGH_LOW_W-1:0]) + (HIGH_LOW_W + 1)'(acc_cin_q);
+  assign high_low_d = stage_q[ST_FINAL_LOW] ? high_low[HIGH_LOW_W-1:0] : high_low_q;
+  assign high_cin_d = stage_q[ST_FINAL_LOW] ? high_low[HIGH_LOW_W] : high_cin_q;
+
+  assign high_top = acc_sum_q[HIGH_W-1:HIGH_LOW_W] + acc_carry_q[HIGH_W-1:HIGH_LOW_W] +
+      HIGH_TOP_W'(high_cin_q);
+  assign high_sum = {high_top, high_low_q};
+  assign product = {high_sum, acc_low_q};
+  assign quot_d = stage_q[ST_FINAL] ? TIME_W'(product >> BASE_SHIFT) : quot_q;
 
   // ===========================================================================
   // Targets and slew limits
@@ -339,33 +373,44 @@ module vp_planner
   // truncation of T/N stay below 1/64 fine step, and every g*T/N that is not
   // a tie lies at least 1/64 from the nearest half step, so only ties can
   // round either way.
-  logic [NPH-1:0][G_W-1:0] g_index;
+  //
+  // The product takes two cycles. The rows are reduced to carry-save form and
+  // the fraction bits are resolved to a carry, then the integer bits are added.
   logic [STEP_W-1:0] step;
 
   assign step = period_q[PERIOD_INT_W-1:SLEW_SHIFT];
 
   for (genvar i = 0; i < NPH; i++) begin : gen_target
-    logic [TIME_W-1:0] t_sum;
-    logic [TIME_W-1:0] t_carry;
-    logic [TIME_W-1:0] t_term;
-    logic [TIME_W-1:0] t_next;
-    pint_t t_total;
-    logic [BASE_FRAC-1:0] unused_t_round;
-
-    assign g_index[i] = G_W'(base_idx_q) + G_W'(i);
+    logic [ TIME_W-1:0] t_sum;
+    logic [ TIME_W-1:0] t_carry;
+    logic [ TIME_W-1:0] t_term;
+    logic [ TIME_W-1:0] t_next;
+    logic [BASE_FRAC:0] t_low;
 
     always_comb begin
       t_sum   = TIME_W'(1) << (BASE_FRAC - 1);
       t_carry = '0;
       for (int b = 0; b < G_MUL_W; b++) begin
-        t_term  = g_index[i][b] ? (quot_q << b) : '0;
+        t_term  = g_index_q[i][b] ? (quot_q << b) : '0;
         t_next  = t_sum ^ t_carry ^ t_term;
         t_carry = ((t_sum & t_carry) | (t_sum & t_term) | (t_carry & t_term)) << 1;
         t_sum   = t_next;
       end
     end
 
-    assign {t_total, unused_t_round} = t_sum + t_carry;
+    assign t_low = (BASE_FRAC + 1)'(t_sum[BASE_FRAC-1:0]) +
+        (BASE_FRAC + 1)'(t_carry[BASE_FRAC-1:0]);
+
+    always_comb begin
+      t_sum_d[i]   = t_sum_q[i];
+      t_carry_d[i] = t_carry_q[i];
+      t_cin_d[i]   = t_cin_q[i];
+      if (stage_q[ST_ROWS]) begin
+        t_sum_d[i]   = t_sum[TIME_W-1:BASE_FRAC];
+        t_carry_d[i] = t_carry[TIME_W-1:BASE_FRAC];
+        t_cin_d[i]   = t_low[BASE_FRAC];
+      end
+    end
 
     always_comb begin
       target_d[i] = target_q[i];
@@ -373,7 +418,7 @@ module vp_planner
       step_down_d[i] = step_down_q[i];
       off_high_d[i] = off_high_q[i];
       if (stage_q[ST_TARGET]) begin
-        target_d[i] = t_total;
+        target_d[i] = t_sum_q[i] + t_carry_q[i] + PERIOD_INT_W'(t_cin_q[i]);
         step_up_d[i] = EDGE_W'(off_q[i]) + EDGE_W'(step);
         step_down_d[i] = EDGE_W'(off_q[i]) - EDGE_W'(step);
         off_high_d[i] = off_q[i] >= period_q;
@@ -387,8 +432,10 @@ module vp_planner
 
   // D = ((64 * (min - 1) * |R(new) - R(old)|) >> 30) + 2 + D_rest. The product
   // stays below 2^30, so it is formed modulo 2^30.
-  logic [RECIP_W:0] recip_up;
-  logic [RECIP_W-1:0] recip_down;
+  logic [DIFF_LOW_W:0] up_low;
+  logic [DIFF_LOW_W:0] down_low;
+  logic [DIFF_HIGH_W:0] up_high;
+  logic [DIFF_HIGH_W-1:0] down_high;
   nact_t n_min_full;
   logic [SPREAD_W-1:0] spread_sum;
   logic [SPREAD_W-1:0] spread_carry;
@@ -399,8 +446,16 @@ module vp_planner
   logic [WAIT_W-1:0] wait_rest;
   logic [WAIT_W:0] delay_full;
 
-  assign recip_up   = (RECIP_W + 1)'(recip_q) - (RECIP_W + 1)'(recip_plan);
-  assign recip_down = recip_plan - recip_q;
+  // Both differences are formed, low halves first, and the one without a
+  // borrow is kept
+  assign up_low = (DIFF_LOW_W + 1)'(recip_q[DIFF_LOW_W-1:0]) -
+      (DIFF_LOW_W + 1)'(recip_plan_q[DIFF_LOW_W-1:0]);
+  assign down_low = (DIFF_LOW_W + 1)'(recip_plan_q[DIFF_LOW_W-1:0]) -
+      (DIFF_LOW_W + 1)'(recip_q[DIFF_LOW_W-1:0]);
+  assign up_high = (DIFF_HIGH_W + 1)'(recip_q[RECIP_W-1:DIFF_LOW_W]) -
+      (DIFF_HIGH_W + 1)'(recip_plan_q[RECIP_W-1:DIFF_LOW_W]) - (DIFF_HIGH_W + 1)'(borrow_up_q);
+  assign down_high = recip_plan_q[RECIP_W-1:DIFF_LOW_W] - recip_q[RECIP_W-1:DIFF_LOW_W] -
+      DIFF_HIGH_W'(borrow_down_q);
   assign n_min_full = (n_next_q < plan_n_q) ? n_next_q : plan_n_q;
 
   always_comb begin
@@ -421,12 +476,23 @@ module vp_planner
       (WAIT_W + 1)'(wait_rest);
 
   always_comb begin
+    diff_up_d = diff_up_q;
+    diff_down_d = diff_down_q;
+    borrow_up_d = borrow_up_q;
+    borrow_down_d = borrow_down_q;
     recip_diff_d = recip_diff_q;
     n_min_d = n_min_q;
     delay_base_d = delay_base_q;
     delay_d = delay_q;
+    if (stage_q[ST_DIFF_LOW]) begin
+      diff_up_d = up_low[DIFF_LOW_W-1:0];
+      diff_down_d = down_low[DIFF_LOW_W-1:0];
+      borrow_up_d = up_low[DIFF_LOW_W];
+      borrow_down_d = down_low[DIFF_LOW_W];
+    end
     if (stage_q[ST_DIFF]) begin
-      recip_diff_d = recip_up[RECIP_W] ? recip_down : recip_up[RECIP_W-1:0];
+      recip_diff_d = up_high[DIFF_HIGH_W] ? {down_high, diff_down_q} :
+          {up_high[DIFF_HIGH_W-1:0], diff_up_q};
       n_min_d = (n_min_full == '0) ? '0 : N_MUL_W'(n_min_full - nact_t'(1));
     end
     if (stage_q[ST_SPREAD]) begin
@@ -466,7 +532,7 @@ module vp_planner
   pint_t [NPH-1:0] slewed;
 
   for (genvar i = 0; i < NPH; i++) begin : gen_slew
-    assign eligible[i] = g_index[i] < G_W'(n_next_q);
+    assign eligible[i] = g_index_q[i] < G_W'(n_next_q);
     assign staying[i]  = run_q[i] && eligible[i];
 
     // Straight line toward the target, never through T
@@ -485,6 +551,7 @@ module vp_planner
 
   always_comb begin
     plan_n_d = plan_n_q;
+    recip_plan_d = recip_plan_q;
     off_d = off_q;
     run_d = run_q;
     wait_d = wait_q;
@@ -492,6 +559,8 @@ module vp_planner
     off_valid_d = 1'b0;
     if (commit) begin
       plan_n_d = n_next_q;
+      // recip_q holds R(n_next_q), so the plan's R(N) needs no table read
+      recip_plan_d = recip_q;
       off_valid_d = 1'b1;
       for (int i = 0; i < NPH; i++) begin
         if (direct) begin
@@ -640,17 +709,27 @@ module vp_planner
       digits_q <= '0;
       n_next_q <= '0;
       recip_q <= '0;
-      base_idx_q <= '0;
+      g_index_q <= '0;
       slew_q <= 1'b0;
       acc_sum_q <= '0;
       acc_carry_q <= '0;
       acc_cin_q <= 1'b0;
       acc_low_q <= '0;
+      high_low_q <= '0;
+      high_cin_q <= 1'b0;
       quot_q <= '0;
+      t_sum_q <= '0;
+      t_carry_q <= '0;
+      t_cin_q <= '0;
       target_q <= '0;
       step_up_q <= '0;
       step_down_q <= '0;
       off_high_q <= '0;
+      recip_plan_q <= '0;
+      diff_up_q <= '0;
+      diff_down_q <= '0;
+      borrow_up_q <= 1'b0;
+      borrow_down_q <= 1'b0;
       recip_diff_q <= '0;
       n_min_q <= '0;
       delay_base_q <= '0;
@@ -685,17 +764,27 @@ module vp_planner
       digits_q <= digits_d;
       n_next_q <= n_next_d;
       recip_q <= recip_d;
-      base_idx_q <= base_idx_d;
+      g_index_q <= g_index_d;
       slew_q <= slew_d;
       acc_sum_q <= acc_sum_d;
       acc_carry_q <= acc_carry_d;
       acc_cin_q <= acc_cin_d;
       acc_low_q <= acc_low_d;
+      high_low_q <= high_low_d;
+      high_cin_q <= high_cin_d;
       quot_q <= quot_d;
+      t_sum_q <= t_sum_d;
+      t_carry_q <= t_carry_d;
+      t_cin_q <= t_cin_d;
       target_q <= target_d;
       step_up_q <= step_up_d;
       step_down_q <= step_down_d;
       off_high_q <= off_high_d;
+      recip_plan_q <= recip_plan_d;
+      diff_up_q <= diff_up_d;
+      diff_down_q <= diff_down_d;
+      borrow_up_q <= borrow_up_d;
+      borrow_down_q <= borrow_down_d;
       recip_diff_q <= recip_diff_d;
       n_min_q <= n_min_d;
       delay_base_q <= delay_base_d;
@@ -761,6 +850,19 @@ module vp_planner
   `VP_ASSERT(PendingRange_A, cmd_pending_q |-> (cmd_n_q != '0) && (cmd_n_q <= nact_t'(MAX_N)),
              clk_i, rst_ni)
 
+`ifndef VP_NO_SVA
+  logic [RECIP_W-1:0] recip_plan_check;
+
+  vp_recip_rom #(
+      .RECIP_W(RECIP_W)
+  ) u_recip_plan_check (
+      .n_i    (plan_n_q),
+      .recip_o(recip_plan_check)
+  );
+`endif
+
+  `VP_ASSERT(RecipPlan_A, recip_plan_q == recip_plan_check, clk_i, rst_ni)
+
   `VP_ASSERT_KNOWN(OffValidKnown_A, off_valid_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(OffKnown_A, off_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(ActiveKnown_A, active_o, clk_i, rst_ni)
@@ -771,7 +873,7 @@ module vp_planner
 
   for (genvar i = 0; i < NPH; i++) begin : gen_phase_sva
     // Only phases below the count run
-    `VP_ASSERT(ActiveBelowCount_A, off_valid_o && active_o[i] |-> g_index[i] < G_W'(plan_n_q),
+    `VP_ASSERT(ActiveBelowCount_A, off_valid_o && active_o[i] |-> g_index_q[i] < G_W'(plan_n_q),
                clk_i, rst_ni)
 
     // Offsets of active phases stay inside the period

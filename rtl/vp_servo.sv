@@ -55,22 +55,24 @@ module vp_servo
   // Sequencer states
   // ===========================================================================
 
-  typedef enum logic [3:0] {
-    SV_IDLE      = 4'd0,
-    SV_CORR_WAIT = 4'd1,
-    SV_CORR_ADD  = 4'd2,
-    SV_ERR       = 4'd3,
-    SV_KI_MUL    = 4'd4,
-    SV_KI_WAIT   = 4'd5,
-    SV_KI_TERM   = 4'd6,
-    SV_I_LOW     = 4'd7,
-    SV_I_HIGH    = 4'd8,
-    SV_I_CLAMP   = 4'd9,
-    SV_P_LOW     = 4'd10,
-    SV_P_HIGH    = 4'd11,
-    SV_KP_LOW    = 4'd12,
-    SV_KP_HIGH   = 4'd13,
-    SV_FINISH    = 4'd14
+  typedef enum logic [4:0] {
+    SV_IDLE      = 5'd0,
+    SV_CORR_WAIT = 5'd1,
+    SV_CORR_PROD = 5'd2,
+    SV_CORR_ADD  = 5'd3,
+    SV_ERR       = 5'd4,
+    SV_KI_MUL    = 5'd5,
+    SV_KI_WAIT   = 5'd6,
+    SV_KI_PROD   = 5'd7,
+    SV_KI_TERM   = 5'd8,
+    SV_I_LOW     = 5'd9,
+    SV_I_HIGH    = 5'd10,
+    SV_I_CLAMP   = 5'd11,
+    SV_P_LOW     = 5'd12,
+    SV_P_HIGH    = 5'd13,
+    SV_KP_LOW    = 5'd14,
+    SV_KP_HIGH   = 5'd15,
+    SV_FINISH    = 5'd16
   } servo_state_e;
 
   // ===========================================================================
@@ -111,11 +113,12 @@ module vp_servo
   // Clock gate
   // ===========================================================================
 
-  // Flops behind the gate, the multiplier stages included
-  localparam int unsigned MUL_PP_W = MUL_A_W - MUL_A_W / 2 + MUL_B_W;
-  localparam int unsigned MUL_FLOPS = 2 * MUL_PP_W + MUL_P_W + 2;
-  localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 3;
-  localparam int unsigned WORK_FLOPS = TIME_W + CORR_W + LOC_W + 2 * ACC_W + 2 + INTEG_W;
+  // Flops behind the gate, the multiplier operands and stages included
+  localparam int unsigned MUL_UPPER_W = 24;
+  localparam int unsigned MUL_STAGE_FLOPS = MUL_P_W + MUL_UPPER_W + 1 + MUL_P_W + 2;
+  localparam int unsigned MUL_FLOPS = MUL_A_W + MUL_B_W + 1 + MUL_STAGE_FLOPS;
+  localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 5;
+  localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6;
   localparam int unsigned RESULT_FLOPS = TIME_W + INTEG_W + FREQ_W + PERIOD_W;
   localparam int unsigned GATED_FLOPS = MUL_FLOPS + SEQ_FLOPS + WORK_FLOPS + RESULT_FLOPS;
 
@@ -153,49 +156,72 @@ module vp_servo
   // Multiplier operands
   // ===========================================================================
 
+  // The operands are registered one state ahead, so the partial products of
+  // the multiplier start from flops and not from the state decode. Every
+  // product is read three cycles after its operands load.
   logic                      accept;
   logic signed [INTEG_W-1:0] integ_q;
   logic signed [ FREQ_W-1:0] freq_q;
   logic signed [INTEG_W-1:0] integ_new_q;
   stime_t                    err_q;
-  logic                      mul_valid;
-  logic        [MUL_A_W-1:0] mul_a;
-  logic signed [MUL_B_W-1:0] mul_b;
+  logic                      mul_load;
+  logic        [MUL_A_W-1:0] mul_a_d;
+  logic        [MUL_A_W-1:0] mul_a_q;
+  logic signed [MUL_B_W-1:0] mul_b_d;
+  logic signed [MUL_B_W-1:0] mul_b_q;
+  logic                      mul_valid_q;
   logic                      mul_valid_out;
   logic signed [MUL_P_W-1:0] mul_p;
 
   assign accept = req_valid_i & (state_q == SV_IDLE) & !off_i;
 
   always_comb begin
-    mul_valid = 1'b0;
-    mul_a = '0;
-    mul_b = '0;
+    mul_load = 1'b0;
+    mul_a_d  = mul_a_q;
+    mul_b_d  = mul_b_q;
     unique case (state_q)
       SV_IDLE: begin
         if (accept && req_i.kind != SJ_HOLD) begin
-          mul_valid = 1'b1;
-          mul_a = req_i.corr[CORR_W-1:CORR_SHIFT];
-          mul_b = freq_q;
+          mul_load = 1'b1;
+          mul_a_d  = req_i.corr[CORR_W-1:CORR_SHIFT];
+          mul_b_d  = freq_q;
         end
       end
       SV_KI_MUL: begin
-        mul_valid = 1'b1;
-        mul_a = gain_i.mant;
-        mul_b = saturate_err(err_q);
+        mul_load = 1'b1;
+        mul_a_d  = gain_i.mant;
+        mul_b_d  = saturate_err(err_q);
       end
-      SV_I_LOW: begin
-        mul_valid = 1'b1;
-        mul_a = gain_p.mant;
-        mul_b = saturate_err(err_q);
+      SV_I_HIGH: begin
+        mul_load = 1'b1;
+        mul_a_d  = gain_p.mant;
+        mul_b_d  = saturate_err(err_q);
       end
-      SV_KP_LOW: begin
+      SV_P_HIGH: begin
         // I fits 32 bits, so its top 18 bits need no saturation
-        mul_valid = 1'b1;
-        mul_a = cfg_i.recip.mant;
-        mul_b = integ_new_q[INTEG_W-1:FREQ_I_SHIFT];
+        if (kind_q != SJ_HOLD) begin
+          mul_load = 1'b1;
+          mul_a_d  = cfg_i.recip.mant;
+          mul_b_d  = integ_new_q[INTEG_W-1:FREQ_I_SHIFT];
+        end
       end
       default: ;
     endcase
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (mul_load) begin
+      mul_a_q <= mul_a_d;
+      mul_b_q <= mul_b_d;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q <= mul_load;
+    end
   end
 
   vp_mult18 #(
@@ -204,12 +230,33 @@ module vp_servo
   ) u_mult (
       .clk_i  (clk_gated),
       .rst_ni (rst_ni),
-      .valid_i(mul_valid),
-      .a_i    (mul_a),
-      .b_i    (mul_b),
+      .valid_i(mul_valid_q),
+      .a_i    (mul_a_q),
+      .b_i    (mul_b_q),
       .valid_o(mul_valid_out),
       .p_o    (mul_p)
   );
+
+  // ===========================================================================
+  // Product scaling
+  // ===========================================================================
+
+  // Shift of the next product, loaded the state before it is read
+  logic [5:0] shift_q;
+
+  always_ff @(posedge clk_gated) begin
+    if (state_q == SV_KI_PROD) begin
+      shift_q <= gain_i.shift;
+    end else if (state_q == SV_P_LOW) begin
+      shift_q <= gain_p.shift;
+    end else if (state_q == SV_KP_HIGH) begin
+      shift_q <= cfg_i.recip.shift;
+    end
+  end
+
+  logic signed [ACC_W-1:0] term;
+
+  assign term = scale_term(mul_p, shift_q);
 
   // ===========================================================================
   // Correction to local fine steps
@@ -218,61 +265,36 @@ module vp_servo
   logic        [CORR_W-1:0] corr_q;
   logic signed [ LOC_W-1:0] loc_rounded;
   logic signed [ LOC_W-1:0] cf_d;
-  logic signed [ LOC_W-1:0] cf_q;
 
   assign loc_rounded = LOC_W'(corr_q) + LOC_W'(mul_p >>> CORR_MUL_SHIFT) + CF_ROUND;
   assign cf_d = loc_rounded >>> CF_SHIFT;
 
   // ===========================================================================
-  // Accumulator slices
+  // Accumulator
   // ===========================================================================
 
-  logic signed [  ACC_W-1:0] term_d;
-  logic signed [  ACC_W-1:0] term_q;
-  logic        [  ACC_W-1:0] acc_a;
-  logic        [  ACC_W-1:0] acc_b;
-  logic        [  ACC_W-1:0] acc_q;
-  logic                      slice_en;
-  logic                      slice_high;
-  logic        [SLICE_W-1:0] slice_a;
-  logic        [SLICE_W-1:0] slice_b;
-  logic        [  SLICE_W:0] slice_sum;
-  logic                      carry_q;
-  logic                      slice_ovf;
-  logic                      ovf_q;
+  // A sum is loaded into acc_q and add_q and formed one slice per cycle, least
+  // significant first. Both registers rotate by a slice, so the adder always
+  // reads their low slice and needs no operand select.
+  logic [ACC_W-1:0] acc_d;
+  logic [ACC_W-1:0] acc_q;
+  logic [ACC_W-1:0] add_d;
+  logic [ACC_W-1:0] add_q;
+  logic             slice_en_d;
+  logic             slice_en_q;
+  logic             slice_high_d;
+  logic             slice_high_q;
+  logic [SLICE_W:0] slice_sum;
+  logic             carry_q;
+  logic             slice_ovf;
+  logic             ovf_q;
 
-  always_comb begin
-    acc_a = '0;
-    acc_b = '0;
-    slice_en = 1'b1;
-    slice_high = 1'b0;
-    unique case (state_q)
-      SV_I_LOW, SV_I_HIGH: begin
-        acc_a = ACC_W'(integ_q);
-        acc_b = term_q;
-        slice_high = (state_q == SV_I_HIGH);
-      end
-      SV_P_LOW, SV_P_HIGH: begin
-        acc_a = ACC_W'(cfg_i.p_nom);
-        acc_b = ACC_W'(integ_new_q);
-        slice_high = (state_q == SV_P_HIGH);
-      end
-      SV_KP_LOW, SV_KP_HIGH: begin
-        acc_a = acc_q;
-        acc_b = term_q;
-        slice_high = (state_q == SV_KP_HIGH);
-      end
-      default: slice_en = 1'b0;
-    endcase
-  end
-
-  assign slice_a = slice_high ? acc_a[ACC_W-1:SLICE_W] : acc_a[SLICE_W-1:0];
-  assign slice_b = slice_high ? acc_b[ACC_W-1:SLICE_W] : acc_b[SLICE_W-1:0];
-  assign slice_sum = {1'b0, slice_a} + {1'b0, slice_b} + {{SLICE_W{1'b0}}, slice_high & carry_q};
+  assign slice_sum = {1'b0, acc_q[SLICE_W-1:0]} + {1'b0, add_q[SLICE_W-1:0]} +
+      {{SLICE_W{1'b0}}, slice_high_q & carry_q};
 
   // Signed overflow of the full sum, seen at the top slice
-  assign slice_ovf = (slice_a[SLICE_W-1] == slice_b[SLICE_W-1]) &&
-      (slice_sum[SLICE_W-1] != slice_a[SLICE_W-1]);
+  assign slice_ovf = (acc_q[SLICE_W-1] == add_q[SLICE_W-1]) &&
+      (slice_sum[SLICE_W-1] != acc_q[SLICE_W-1]);
 
   // ===========================================================================
   // Clamps
@@ -316,6 +338,36 @@ module vp_servo
   end
 
   // ===========================================================================
+  // Accumulator loads
+  // ===========================================================================
+
+  always_comb begin
+    acc_d = acc_q;
+    add_d = add_q;
+    if (slice_en_q) begin
+      acc_d = {slice_sum[SLICE_W-1:0], acc_q[ACC_W-1:SLICE_W]};
+      add_d = add_q >> SLICE_W;
+    end
+
+    if (accept && req_i.kind == SJ_HOLD) begin
+      // P_NOM + I
+      acc_d = ACC_W'(cfg_i.p_nom);
+      add_d = ACC_W'(integ_q);
+    end else if (state_q == SV_KI_TERM) begin
+      // I + term_i
+      acc_d = ACC_W'(integ_q);
+      add_d = term;
+    end else if (state_q == SV_I_CLAMP) begin
+      // P_NOM + clamped I
+      acc_d = ACC_W'(cfg_i.p_nom);
+      add_d = ACC_W'(integ_clamped);
+    end else if (state_q == SV_P_HIGH && kind_q != SJ_HOLD) begin
+      // term_p added to the sum that the slice completes
+      add_d = term;
+    end
+  end
+
+  // ===========================================================================
   // Sequencer
   // ===========================================================================
 
@@ -327,11 +379,13 @@ module vp_servo
           state_d = (req_i.kind == SJ_HOLD) ? SV_P_LOW : SV_CORR_WAIT;
         end
       end
-      SV_CORR_WAIT: state_d = SV_CORR_ADD;
+      SV_CORR_WAIT: state_d = SV_CORR_PROD;
+      SV_CORR_PROD: state_d = SV_CORR_ADD;
       SV_CORR_ADD:  state_d = SV_ERR;
-      SV_ERR:       state_d = (kind_q == SJ_STEP) ? SV_IDLE : SV_KI_MUL;
+      SV_ERR:       state_d = (kind_q == SJ_STEP) ? SV_FINISH : SV_KI_MUL;
       SV_KI_MUL:    state_d = SV_KI_WAIT;
-      SV_KI_WAIT:   state_d = SV_KI_TERM;
+      SV_KI_WAIT:   state_d = SV_KI_PROD;
+      SV_KI_PROD:   state_d = SV_KI_TERM;
       SV_KI_TERM:   state_d = SV_I_LOW;
       SV_I_LOW:     state_d = SV_I_HIGH;
       SV_I_HIGH:    state_d = SV_I_CLAMP;
@@ -350,38 +404,41 @@ module vp_servo
 
   assign kind_d = accept ? req_i.kind : kind_q;
 
+  assign slice_en_d = state_d inside {SV_I_LOW, SV_I_HIGH, SV_P_LOW, SV_P_HIGH, SV_KP_LOW,
+                                      SV_KP_HIGH};
+  assign slice_high_d = state_d inside {SV_I_HIGH, SV_P_HIGH, SV_KP_HIGH};
+
   // ===========================================================================
   // Datapath registers
   // ===========================================================================
 
-  always_comb begin
-    term_d = term_q;
-    if (state_q == SV_KI_TERM) begin
-      term_d = scale_term(mul_p, gain_i.shift);
-    end else if (state_q == SV_I_CLAMP) begin
-      term_d = scale_term(mul_p, gain_p.shift);
-    end
-  end
+  // The request is registered as it comes. One subtractor without an operand
+  // select forms ts - Zf and then e_full, because sub_q holds Zf first and
+  // c_f from SV_CORR_ADD on.
+  time_t sub_q;
+  time_t err_diff;
+
+  assign err_diff = err_q - sub_q;
 
   always_ff @(posedge clk_gated) begin
     if (accept) begin
-      err_q  <= req_i.ts - req_i.ref_time;
+      err_q  <= req_i.ts;
+      sub_q  <= req_i.ref_time;
       corr_q <= req_i.corr;
-    end else if (state_q == SV_ERR) begin
-      err_q <= err_q - TIME_W'(cf_q);
+    end else if (state_q == SV_CORR_WAIT || state_q == SV_ERR) begin
+      err_q <= err_diff;
     end
 
     if (state_q == SV_CORR_ADD) begin
-      cf_q <= cf_d;
+      sub_q <= TIME_W'(cf_d);
     end
 
-    term_q <= term_d;
+    acc_q <= acc_d;
+    add_q <= add_d;
 
-    if (slice_en && slice_high) begin
-      acc_q[ACC_W-1:SLICE_W] <= slice_sum[SLICE_W-1:0];
+    if (slice_en_q && slice_high_q) begin
       ovf_q <= slice_ovf;
-    end else if (slice_en) begin
-      acc_q[SLICE_W-1:0] <= slice_sum[SLICE_W-1:0];
+    end else if (slice_en_q) begin
       carry_q <= slice_sum[SLICE_W];
     end
 
@@ -403,6 +460,8 @@ module vp_servo
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SV_IDLE;
+      slice_en_q <= 1'b0;
+      slice_high_q <= 1'b0;
       kind_q <= SJ_STEP;
       off_q <= 1'b1;
       done_q <= 1'b0;
@@ -413,10 +472,12 @@ module vp_servo
       period_q <= '0;
     end else begin
       state_q <= state_d;
-      kind_q  <= kind_d;
-      off_q   <= off_i;
-      done_q  <= 1'b0;
-      step_q  <= 1'b0;
+      slice_en_q <= slice_en_d;
+      slice_high_q <= slice_high_d;
+      kind_q <= kind_d;
+      off_q <= off_i;
+      done_q <= 1'b0;
+      step_q <= 1'b0;
 
       if (off_i) begin
         integ_q  <= '0;
@@ -424,17 +485,19 @@ module vp_servo
         period_q <= cfg_i.p_nom;
       end else if (off_q) begin
         period_q <= cfg_i.p_nom;
-      end else if (state_q == SV_ERR && kind_q == SJ_STEP) begin
-        done_q   <= 1'b1;
-        step_q   <= 1'b1;
-        e_full_q <= err_q - TIME_W'(cf_q);
       end else if (state_q == SV_FINISH) begin
-        done_q   <= 1'b1;
-        integ_q  <= integ_new_q;
-        period_q <= period_clamped;
+        done_q <= 1'b1;
         if (kind_q != SJ_HOLD) begin
           e_full_q <= err_q;
-          freq_q   <= scale_freq(mul_p, cfg_i.recip.shift);
+        end
+        if (kind_q == SJ_STEP) begin
+          step_q <= 1'b1;
+        end else begin
+          integ_q  <= integ_new_q;
+          period_q <= period_clamped;
+        end
+        if (kind_q inside {SJ_ACQ, SJ_TRK}) begin
+          freq_q <= scale_freq(mul_p, shift_q);
         end
       end
     end
@@ -494,9 +557,14 @@ module vp_servo
 
 `ifndef VP_NO_SVA
   logic product_due;
+  logic slice_state;
+  logic slice_high_state;
 
-  assign product_due = (state_q inside {SV_CORR_ADD, SV_KI_TERM, SV_I_CLAMP}) ||
-      (state_q == SV_FINISH && kind_q != SJ_HOLD);
+  assign product_due = (state_q inside {SV_CORR_ADD, SV_KI_TERM}) ||
+      (state_q inside {SV_P_HIGH, SV_FINISH} && kind_q inside {SJ_ACQ, SJ_TRK});
+  assign slice_state = state_q inside {SV_I_LOW, SV_I_HIGH, SV_P_LOW, SV_P_HIGH, SV_KP_LOW,
+                                       SV_KP_HIGH};
+  assign slice_high_state = state_q inside {SV_I_HIGH, SV_P_HIGH, SV_KP_HIGH};
 `endif
 
   `VP_ASSERT(ReqOnlyWhenIdle, req_valid_i |-> !busy_o, clk_i, rst_ni)
@@ -507,6 +575,8 @@ module vp_servo
              state_q == SV_I_CLAMP |-> integ_clamped <= integ_max && integ_clamped >= integ_min,
              clk_i, rst_ni)
   `VP_ASSERT(ProductReady, product_due |-> mul_valid_out, clk_i, rst_ni)
+  `VP_ASSERT(SliceMatchesState, slice_en_q == slice_state && slice_high_q == slice_high_state,
+             clk_i, rst_ni)
   `VP_ASSERT(OffIdle, off_q |-> state_q == SV_IDLE && !done_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(BusyKnown, busy_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)

@@ -694,7 +694,7 @@ class Bench {
     end();
   }
 
-  // Keeps random runs out of cases the specification leaves open
+  // Keeps random runs away from a recovery meeting a command and from changes at a start period
   bool safe(const Report &r) {
     Planner copy = *model_;
     int local_seq = r.jump ? r.new_seq : (seq_ + 1) & 0xFF;
