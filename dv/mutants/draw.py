@@ -98,7 +98,7 @@ def main():
     path = ROOT / "rtl" / (args.unit + ".sv")
     rows = TABLE.read_text().splitlines() if TABLE.exists() else [HEADER]
     used = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
-    next_id = len(rows)
+    next_id = max([int(r.split("\t")[0][1:]) for r in rows[1:]] + [0]) + 1
 
     control, data = [], []
     for number, text in body_lines(path):

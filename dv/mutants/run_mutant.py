@@ -45,8 +45,13 @@ def main():
     lines = target.read_text().split("\n")
     index = int(line) - 1
     if index >= len(lines) or old not in lines[index]:
-        print("%s: line %s no longer holds the old text" % (mid, line))
-        return 2
+        # An edit above the line moves it: follow the text when it is unique
+        hits = [i for i, text in enumerate(lines) if old in text]
+        if len(hits) != 1:
+            print("%s: the old text of line %s is gone" % (mid, line))
+            return 2
+        index = hits[0]
+        print("%s: old text moved from line %s to %d" % (mid, line, index + 1))
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("\n".join(lines))
     print("%s: %s:%s  %s  ->  %s" % (mid, file, line, old, new))
