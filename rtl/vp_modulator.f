@@ -1,0 +1,5 @@
++incdir+.
+vp_pkg.sv
+vp_clock_gate.sv
+vp_mult_duty.sv
+vp_modulator.sv
