@@ -21,5 +21,18 @@ SYNTH_RUN      = mkdir -p $(4) && \
                  $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) \
                    $(SYNTH_LIB_DIR) $(SYNTH_THREADS) $(5) \
                    VP_NPH=$(NPH) VP_FINE_W=$(FINE_W) > $(4)/synth.log 2>&1 \
-                 || (tail -20 $(4)/synth.log; exit 1); \
+                 || { tail -20 $(4)/synth.log; exit 1; }; \
                  grep -h 'FLOW-040' $(4)/synth.log; cat $(4)/summary.txt
+
+# =============================================================================
+# Simulation of C++ harnesses in the Verilator-compatible mode
+# =============================================================================
+
+# Build of a harness with the Verilator options of the Makefile:
+# $(call SIM_VERILATE,file list,output folder,program[,more options])
+# The build folder holds files of the simulator's own and is never committed.
+SIM_VERILATE = mkdir -p $(2) && \
+               $(POPPY) verilate $(VFLAGS) $(DEFS) $(4) -Mdir $(2) -o $(3) \
+                 -F $(1) > $(2)/build.log 2>&1 \
+               || { tail -40 $(2)/build.log; exit 1; }; \
+               grep -h '^poppy: ' $(2)/build.log || true
