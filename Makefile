@@ -127,3 +127,33 @@ synth:
 synth-unit:
 	$(if $(UNIT),,$(error UNIT must name a module with a file list in rtl/))
 	@$(call SYNTH_RUN,$(UNIT),rtl/$(UNIT).f,$(SYNTH_SDC),$(BUILD)/synth_$(UNIT),ideal_clock)
+
+# =============================================================================
+# Tests in the simulator's Verilator-compatible mode
+# =============================================================================
+
+SIM_TESTS  ?= lock_cold_m16 pulses
+
+.PHONY: test-sim unit-sim
+
+# System tests, each run to its end so that every result is seen
+test-sim:
+	@$(call SIM_VERILATE,dv/sys/sys.f,$(BUILD)/sim,Vsys,--vpi)
+	@pass=0; fail=0; \
+	for t in $(SIM_TESTS); do \
+	  echo "sys $$t"; \
+	  if $(BUILD)/sim/Vsys --test $$t --seed $(SEED); then \
+	    pass=$$((pass + 1)); \
+	  else \
+	    fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	echo "test-sim: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# One unit testbench, U=<name> from dv/unit
+unit-sim:
+	$(if $(U),,$(error U must name a unit testbench in dv/unit))
+	@$(call SIM_VERILATE,dv/unit/$(U)/tb.f,$(BUILD)/sim/unit_$(U),Vtb)
+	$(BUILD)/sim/unit_$(U)/Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +seed=$(SEED)
