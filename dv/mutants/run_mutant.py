@@ -45,12 +45,13 @@ def main():
     lines = target.read_text().split("\n")
     index = int(line) - 1
     if index >= len(lines) or old not in lines[index]:
-        # An edit above the line moves it: follow the text when it is unique
+        # An edit above the line moves it: follow the text to its nearest
+        # occurrence
         hits = [i for i, text in enumerate(lines) if old in text]
-        if len(hits) != 1:
+        if not hits:
             print("%s: the old text of line %s is gone" % (mid, line))
             return 2
-        index = hits[0]
+        index = min(hits, key=lambda i: abs(i - (int(line) - 1)))
         print("%s: old text moved from line %s to %d" % (mid, line, index + 1))
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("\n".join(lines))
