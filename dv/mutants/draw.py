@@ -32,8 +32,8 @@ OPERATORS = [
     ("control", r"1'b0", "1'b1"),
     ("data", r"(?<![+])\+(?![+:=])", "-"),
     ("data", r"(?<![-])-(?![-:>=])", "+"),
-    ("data", r"<<", ">>"),
-    ("data", r">>>?", "<<"),
+    ("data", r"(?<![<])<<(?![<=])", ">>"),
+    ("data", r"(?<![>])>>>?(?![>=])", "<<"),
     ("data", r"(?<![&])&(?![&])", "|"),
     ("data", r"(?<![|])\|(?![|])", "&"),
     ("data", r"\^", "&"),
@@ -51,7 +51,8 @@ def body_lines(path):
         code = text.split("//", 1)[0]
         if number <= start + 1 or not code.strip():
             continue
-        if re.search(r"`VP_|assert|cover|\$error|\$display|localparam|parameter|"
+        if re.search(r"`VP_|assert|cover|\$error|\$display|localparam|parameter|FLOPS|"
+                     r"\|->|\|=>|\$past|\$stable|\$rose|\$fell|##|"
                      r"typedef|import|include|^\s*(logic|input|output|wire)\b", code):
             continue
         out.append((number, text))
@@ -73,6 +74,8 @@ def mask_selects(code):
 def applicable(text):
     code = text.split("//", 1)[0]
     masked = mask_selects(code)
+    # A nonblocking assignment is no comparison
+    masked = re.sub(r"^(\s*[\w.\[\] ]+?)<=", lambda m: m.group(1) + "  ", masked)
     found = []
     for klass, pattern, repl in OPERATORS:
         match = re.search(pattern, masked)
