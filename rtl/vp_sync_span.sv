@@ -1,0 +1,489 @@
+// =============================================================================
+// vp_sync_span.sv : boundary queue and window timing
+// =============================================================================
+
+`include "vp_assert.svh"
+
+module vp_sync_span
+  import vp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_en_i,
+
+    // Configuration, sampled when a window starts
+    input logic [19:0] win_i,
+    input logic [19:0] win_grow_i,
+    input logic [15:0] guard_i,
+
+    // Time base
+    input coarse_t  coarse_i,
+    input logic     rec_valid_i,
+    input ref_rec_t rec_i,
+
+    // Control from the sync state machine
+    input logic          abort_i,
+    input logic          active_i,
+    input logic          ready_i,
+    input logic          flush_i,
+    input logic          fresh_i,
+    input seq_t          step_seq_i,
+    input logic          load_i,
+    input logic          load_late_i,
+    input seq_t          load_delta_i,
+    input stime_t        arrival_i,
+    input logic   [19:0] weff_i,
+
+    // Report under judgement
+    input logic  judge_i,
+    input logic  sync_ok_i,
+    input time_t ts_i,
+    input logic  hold_i,
+
+    // Window
+    output logic         open_next_o,
+    output logic         in_span_o,
+    output logic         win_rej_o,
+    output logic         done_o,
+    output logic         accept_o,
+    input  logic         ack_i,
+    output time_t        zf_o,
+    output seq_t         seq_o,
+    output time_t        pred_o,
+    output logic  [19:0] win_o,
+    output logic  [19:0] weff_grow_o,
+    output logic  [19:0] win_grow_o,
+    output time_t        arrival_o
+);
+
+  // ===========================================================================
+  // Widths and constants
+  // ===========================================================================
+
+  localparam int unsigned WIN_W = 20;
+  localparam int unsigned GUARD_W = 16;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned QUEUE_CNT_W = 2;
+  localparam int unsigned HALF_W = TIME_W / 2;
+
+  localparam logic [WIN_W-1:0] WIN_MAX = '1;
+  localparam coarse_t RX_HOLD_LAST = coarse_t'(RX_HOLD - 1);
+  localparam coarse_t START_TO_DIST = coarse_t'(4);
+
+  typedef enum logic [3:0] {
+    SP_IDLE    = 4'd0,
+    SP_PRED    = 4'd1,
+    SP_LIMITS  = 4'd2,
+    SP_TARGETS = 4'd3,
+    SP_DIST    = 4'd4,
+    SP_CHECK   = 4'd5,
+    SP_ARMED   = 4'd6,
+    SP_OPEN    = 4'd7,
+    SP_HOLD    = 4'd8,
+    SP_DONE    = 4'd9
+  } span_state_e;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  // Boundary queue
+  time_t       [QUEUE_DEPTH-1:0] queue_zf_q;
+  time_t       [QUEUE_DEPTH-1:0] queue_zf_d;
+  seq_t        [QUEUE_DEPTH-1:0] queue_seq_q;
+  seq_t        [QUEUE_DEPTH-1:0] queue_seq_d;
+  logic        [QUEUE_CNT_W-1:0] queue_cnt_q;
+  logic        [QUEUE_CNT_W-1:0] queue_cnt_d;
+  logic                          flush_q;
+
+  // Window in progress
+  span_state_e                   state_q;
+  span_state_e                   state_d;
+  logic                          accept_q;
+  logic                          accept_d;
+  logic                          ack_q;
+  time_t                         zf_q;
+  time_t                         zf_d;
+  seq_t                          seq_q;
+  seq_t                          seq_d;
+  time_t                         pred_q;
+  time_t                         pred_d;
+  time_t                         lo_q;
+  time_t                         lo_d;
+  time_t                         hi_q;
+  time_t                         hi_d;
+  coarse_t                       on_cycle_q;
+  coarse_t                       on_cycle_d;
+  coarse_t                       off_cycle_q;
+  coarse_t                       off_cycle_d;
+  coarse_t                       on_diff_q;
+  coarse_t                       off_diff_q;
+  coarse_t                       start_q;
+  coarse_t                       start_d;
+
+  // Configuration of the window, and the half-widths that may follow it
+  logic        [      WIN_W-1:0] win_q;
+  logic        [      WIN_W-1:0] win_d;
+  logic        [      WIN_W-1:0] grow_q;
+  logic        [      WIN_W-1:0] grow_d;
+  logic        [    GUARD_W-1:0] guard_q;
+  logic        [    GUARD_W-1:0] guard_d;
+  logic        [      WIN_W-1:0] weff_grow_q;
+  logic        [      WIN_W-1:0] weff_grow_d;
+  logic        [      WIN_W-1:0] win_grow_q;
+  logic        [      WIN_W-1:0] win_grow_d;
+
+  // Arrival of the report under judgement, its lower half with the borrow
+  logic        [       HALF_W:0] arr_lo_q;
+  logic        [       HALF_W:0] arr_lo_d;
+
+  // Flop count behind the gate, for the power figures
+  // verilog_format: off
+  localparam int unsigned QUEUE_FLOPS  = $bits(queue_zf_q) + $bits(queue_seq_q) +
+                                         $bits(queue_cnt_q);
+  localparam int unsigned SPAN_FLOPS   = $bits(state_q) + $bits(accept_q) + $bits(ack_q) +
+                                         $bits(zf_q) + $bits(seq_q) + $bits(pred_q) + $bits(lo_q) +
+                                         $bits(hi_q) + $bits(on_cycle_q) + $bits(off_cycle_q) +
+                                         $bits(on_diff_q) + $bits(off_diff_q) + $bits(start_q);
+  localparam int unsigned WIDTH_FLOPS  = $bits(win_q) + $bits(grow_q) + $bits(guard_q) +
+                                         $bits(weff_grow_q) + $bits(win_grow_q) + $bits(arr_lo_q);
+  localparam int unsigned GATED_FLOPS  = QUEUE_FLOPS + SPAN_FLOPS + WIDTH_FLOPS;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Compares
+  // ===========================================================================
+
+  logic    hit_on;
+  logic    hit_off;
+  coarse_t on_diff;
+  coarse_t off_diff;
+  logic    on_due;
+  logic    off_due;
+  logic    in_span;
+  logic    in_window;
+  logic    accept;
+
+  // Equality compares are the only logic that runs while a window is armed
+  assign hit_on = (state_q == SP_ARMED) && (coarse_i == on_cycle_q);
+  assign hit_off = (state_q == SP_OPEN) && (coarse_i == off_cycle_q);
+
+  // Late window: signed distances registered once the targets are known, and
+  // read a cycle later, when a distance of -1 means now. The time is taken from
+  // the start of the window, a fixed number of cycles back.
+  assign on_diff = start_q + START_TO_DIST - on_cycle_q;
+  assign off_diff = start_q + START_TO_DIST - off_cycle_q;
+  assign on_due = !on_diff_q[COARSE_W-1] || (on_diff_q == '1);
+  assign off_due = !off_diff_q[COARSE_W-1] || (off_diff_q == '1);
+
+  // A CRC-valid SYNC frame reported while the window or its hold runs
+  assign in_span = (state_q == SP_OPEN) || (state_q == SP_HOLD);
+  assign in_window = time_le(lo_q, ts_i) && time_le(ts_i, hi_q);
+  assign accept = judge_i && sync_ok_i && in_span && in_window;
+
+  // ===========================================================================
+  // Window sequencer
+  // ===========================================================================
+
+  logic           queue_pop;
+  logic [WIN_W:0] weff_grown;
+  logic [WIN_W:0] win_grown;
+
+  // Window growth saturates at the field width
+  assign weff_grown = {1'b0, weff_i} + {1'b0, grow_q};
+  assign win_grown  = {1'b0, win_q} + {1'b0, grow_q};
+
+  always_comb begin
+    state_d = state_q;
+    accept_d = accept_q;
+    zf_d = zf_q;
+    seq_d = seq_q;
+    pred_d = pred_q;
+    lo_d = lo_q;
+    hi_d = hi_q;
+    on_cycle_d = on_cycle_q;
+    off_cycle_d = off_cycle_q;
+    start_d = start_q;
+    win_d = win_q;
+    grow_d = grow_q;
+    guard_d = guard_q;
+    weff_grow_d = weff_grow_q;
+    win_grow_d = win_grow_q;
+    arr_lo_d = {1'b0, ts_i[HALF_W-1:0]} - {1'b0, zf_q[HALF_W-1:0]};
+    queue_pop = 1'b0;
+
+    unique case (state_q)
+      // Expected sequence and boundary time latched at the start
+      SP_IDLE: begin
+        if (active_i && ready_i && !flush_q && (queue_cnt_q != '0)) begin
+          queue_pop = 1'b1;
+          start_d = coarse_i;
+          zf_d = queue_zf_q[0];
+          seq_d = queue_seq_q[0] + (load_i ? load_delta_i : '0);
+          win_d = win_i;
+          grow_d = win_grow_i;
+          guard_d = guard_i;
+          state_d = SP_PRED;
+        end
+      end
+
+      SP_PRED: begin
+        pred_d  = zf_q + time_t'(arrival_i);
+        state_d = SP_LIMITS;
+      end
+
+      SP_LIMITS: begin
+        lo_d = pred_q - time_t'(weff_i);
+        hi_d = pred_q + time_t'(weff_i);
+        state_d = SP_TARGETS;
+      end
+
+      // Receiver on GUARD cycles before the cycle of lo, off RX_HOLD after hi
+      SP_TARGETS: begin
+        on_cycle_d = lo_q[TIME_W-1:FINE_W] - coarse_t'(guard_q) - 1'b1;
+        off_cycle_d = hi_q[TIME_W-1:FINE_W] + RX_HOLD_LAST;
+        weff_grow_d = weff_grown[WIN_W] ? WIN_MAX : weff_grown[WIN_W-1:0];
+        win_grow_d = win_grown[WIN_W] ? WIN_MAX : win_grown[WIN_W-1:0];
+        state_d = SP_DIST;
+      end
+
+      SP_DIST: begin
+        state_d = SP_CHECK;
+      end
+
+      SP_CHECK: begin
+        if (off_due) begin
+          state_d = SP_HOLD;
+        end else if (on_due) begin
+          state_d = SP_OPEN;
+        end else begin
+          state_d = SP_ARMED;
+        end
+      end
+
+      SP_ARMED: begin
+        if (hit_on) begin
+          state_d = SP_OPEN;
+        end
+      end
+
+      SP_OPEN: begin
+        if (accept || (hit_off && !hold_i)) begin
+          accept_d = accept;
+          state_d  = SP_DONE;
+        end else if (hit_off) begin
+          state_d = SP_HOLD;
+        end
+      end
+
+      SP_HOLD: begin
+        if (accept || !hold_i) begin
+          accept_d = accept;
+          state_d  = SP_DONE;
+        end
+      end
+
+      // Outcome held until the state machine takes it
+      SP_DONE: begin
+        if (ack_q) begin
+          state_d = SP_IDLE;
+        end
+      end
+
+      default: begin
+        state_d = SP_IDLE;
+      end
+    endcase
+
+    if (abort_i) begin
+      state_d = SP_IDLE;
+    end
+  end
+
+  // ===========================================================================
+  // Boundary queue
+  // ===========================================================================
+
+  logic queue_push;
+  logic queue_push_own;
+  seq_t push_seq;
+
+  // A record whose next valley opens a frame announces that boundary
+  assign queue_push = rec_valid_i && rec_i.next_boundary && active_i;
+
+  // The first record after a step is the period in progress. When that period
+  // opens a frame later than the stepping frame's, the boundary was passed
+  // between the report and the step, and it still needs its window.
+  assign queue_push_own = rec_valid_i && fresh_i && rec_i.boundary && (rec_i.seq != step_seq_i) &&
+      active_i;
+
+  // A sequence load renumbers the queued boundaries. Records built before the
+  // load reaches the time base arrive up to one cycle after the load pulse, so
+  // they are renumbered as well.
+  assign push_seq = rec_i.seq + 1'b1 + ((load_i || load_late_i) ? load_delta_i : '0);
+
+  always_comb begin
+    queue_zf_d  = queue_zf_q;
+    queue_seq_d = queue_seq_q;
+    queue_cnt_d = queue_cnt_q;
+
+    if (load_i) begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        queue_seq_d[i] = queue_seq_q[i] + load_delta_i;
+      end
+    end
+
+    // The flush is registered, to keep the decision off the queue
+    if (flush_q || abort_i) begin
+      queue_cnt_d = '0;
+    end else begin
+      if (queue_pop) begin
+        queue_zf_d[0]  = queue_zf_d[1];
+        queue_seq_d[0] = queue_seq_d[1];
+        queue_cnt_d    = queue_cnt_d - 1'b1;
+      end
+      if (queue_push_own && (queue_cnt_d < QUEUE_CNT_W'(QUEUE_DEPTH))) begin
+        queue_zf_d[queue_cnt_d[0]] = rec_i.z_cur;
+        queue_seq_d[queue_cnt_d[0]] = rec_i.seq;
+        queue_cnt_d = queue_cnt_d + 1'b1;
+      end
+      if (queue_push && (queue_cnt_d < QUEUE_CNT_W'(QUEUE_DEPTH))) begin
+        queue_zf_d[queue_cnt_d[0]] = rec_i.z_next;
+        queue_seq_d[queue_cnt_d[0]] = push_seq;
+        queue_cnt_d = queue_cnt_d + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Clock gate
+  // ===========================================================================
+
+  logic gate_en;
+  logic waiting;
+  logic clk_gated;
+
+  assign waiting = (state_q == SP_IDLE) || (state_q == SP_ARMED) || (state_q == SP_OPEN) ||
+      (state_q == SP_HOLD);
+
+  // Open for records, reports, compare hits and restarts, and while an outcome
+  // waits for its hand-over
+  assign gate_en = !waiting || rec_valid_i || judge_i || hit_on || hit_off || flush_i || flush_q ||
+      ((state_q == SP_IDLE) && active_i && ready_i && !flush_q && (queue_cnt_q != '0)) ||
+      ((state_q == SP_HOLD) && !hold_i) || abort_i || load_i;
+
+  vp_clock_gate #(
+      .FLOPS(GATED_FLOPS)
+  ) u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_gated)
+  );
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_zf_q <= '0;
+      queue_seq_q <= '0;
+      queue_cnt_q <= '0;
+      flush_q <= 1'b0;
+      state_q <= SP_IDLE;
+      accept_q <= 1'b0;
+      ack_q <= 1'b0;
+      zf_q <= '0;
+      seq_q <= '0;
+      pred_q <= '0;
+      lo_q <= '0;
+      hi_q <= '0;
+      on_cycle_q <= '0;
+      off_cycle_q <= '0;
+      start_q <= '0;
+      on_diff_q <= '0;
+      off_diff_q <= '0;
+      win_q <= '0;
+      grow_q <= '0;
+      guard_q <= '0;
+      weff_grow_q <= '0;
+      win_grow_q <= '0;
+      arr_lo_q <= '0;
+    end else begin
+      queue_zf_q <= queue_zf_d;
+      queue_seq_q <= queue_seq_d;
+      queue_cnt_q <= queue_cnt_d;
+      flush_q <= flush_i;
+      state_q <= state_d;
+      accept_q <= accept_d;
+      ack_q <= ack_i;
+      zf_q <= zf_d;
+      seq_q <= seq_d;
+      pred_q <= pred_d;
+      lo_q <= lo_d;
+      hi_q <= hi_d;
+      on_cycle_q <= on_cycle_d;
+      off_cycle_q <= off_cycle_d;
+      start_q <= start_d;
+      on_diff_q <= on_diff;
+      off_diff_q <= off_diff;
+      win_q <= win_d;
+      grow_q <= grow_d;
+      guard_q <= guard_d;
+      weff_grow_q <= weff_grow_d;
+      win_grow_q <= win_grow_d;
+      arr_lo_q <= arr_lo_d;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign open_next_o = (state_d == SP_OPEN);
+  assign in_span_o = in_span;
+  assign win_rej_o = judge_i && sync_ok_i && in_span && !in_window;
+  // The acknowledge is registered, and the outcome counts as taken from then on
+  assign done_o = (state_q == SP_DONE) && !ack_q;
+  assign accept_o = accept_q;
+  assign zf_o = zf_q;
+  assign seq_o = seq_q;
+  assign pred_o = pred_q;
+  assign win_o = win_q;
+  assign weff_grow_o = weff_grow_q;
+  assign win_grow_o = win_grow_q;
+
+  // The upper half of the arrival is formed when it is read
+  assign arrival_o = {
+    ts_i[TIME_W-1:HALF_W] - zf_q[TIME_W-1:HALF_W] - HALF_W'(arr_lo_q[HALF_W]), arr_lo_q[HALF_W-1:0]
+  };
+
+  // Record fields the queue does not need
+  logic unused_rec;
+
+  assign unused_rec = ^{rec_i.p_int, rec_i.pidx};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic idle_stable;
+
+  // A closed gate must not hide a change
+  assign idle_stable = (state_d == state_q) && (queue_cnt_d == queue_cnt_q);
+
+  `VP_ASSERT(a_gate_idle_stable, !gate_en |-> idle_stable, clk_i, rst_ni)
+  `VP_ASSERT(
+      a_queue_no_overflow,
+      queue_push && !flush_q && !abort_i |-> (queue_cnt_q < QUEUE_CNT_W'(QUEUE_DEPTH)) || queue_pop,
+      clk_i, rst_ni)
+  `VP_ASSERT(a_queue_count, queue_cnt_q <= QUEUE_CNT_W'(QUEUE_DEPTH), clk_i, rst_ni)
+  `VP_ASSERT(a_ack_when_done, ack_i |-> done_o, clk_i, rst_ni)
+  `VP_ASSERT(a_done_stable, done_o && !ack_i && !abort_i |=> done_o && $stable(accept_o), clk_i,
+             rst_ni)
+  `VP_ASSERT(a_state_legal, state_q <= SP_DONE, clk_i, rst_ni)
+  `VP_ASSERT(a_dist_timing, (state_q == SP_DIST) |-> (coarse_i == start_q + START_TO_DIST), clk_i,
+             rst_ni)
+
+  `VP_ASSERT_KNOWN(a_outputs_known, {open_next_o, win_rej_o, done_o}, clk_i, rst_ni)
+
+  `VP_COVER(c_window_late, (state_q == SP_CHECK) && on_due, clk_i, rst_ni)
+
+endmodule
