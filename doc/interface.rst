@@ -646,9 +646,9 @@ forwarded. The transmitter places the leading edge at a clock edge, so its
 launch time has a fine part of 0. M periods must exceed the chain latency
 (about one frame length per hop) plus the window.
 
-A frame reported in cycle r is launched at the edge that starts cycle r + 7
+A frame reported in cycle r is launched at the edge that starts cycle r + 23
 when ``dn_tx_o`` is idle. When a calibration request is still on the line,
-the frame waits for it and its minimum gap, and is launched 5 cycles after
+the frame waits for it and its minimum gap, and is launched 21 cycles after
 the earliest edge the gap allows. The residence is computed for the actual
 launch cycle, so the wait does not change the accuracy. The forwarded
 correction is formed as listed below.
@@ -664,10 +664,10 @@ correction is formed as listed below.
          2^24 − 1
    ====  ====================================================================
 
-HOP is the hop delay in use (HOP_DELAY). y and HOP are taken 6 cycles
-before the launch. The downstream hop calibration is complete once a calibration
-run has ended since reset, with CAL_DONE or CAL_FAIL. The type, sequence,
-active count and command fields are sent unchanged.
+HOP is the hop delay in use (HOP_DELAY). y and HOP are taken 22 cycles
+before the launch. The downstream hop calibration is complete once a
+calibration run has ended since reset, with CAL_DONE or CAL_FAIL. The type,
+sequence, active count and command fields are sent unchanged.
 
 The forwarder holds one SYNC frame. A SYNC frame reported before the previous
 one has been launched is not forwarded. This does not happen with frames
@@ -768,9 +768,9 @@ A module answers every CRC-valid CAL_REQ that its upstream receiver reports,
 except one that arrives while its previous response is in progress, which is
 not answered. A response is in progress from the report of its request to
 the end of its minimum gap. A request reported in cycle r is answered with a
-CAL_RESP launched at the edge that starts cycle r + 6 when ``up_tx_o`` is
+CAL_RESP launched at the edge that starts cycle r + 22 when ``up_tx_o`` is
 idle. The response carries the request's tag and the turnaround, formed as
-listed below with y taken 5 cycles before the launch.
+listed below with y taken 21 cycles before the launch.
 
 .. table:: Turnaround
 

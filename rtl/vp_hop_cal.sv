@@ -1,0 +1,651 @@
+// =============================================================================
+// vp_hop_cal.sv : hop delay calibration, requester and responder
+// =============================================================================
+
+`include "vp_assert.svh"
+
+module vp_hop_cal
+  import vp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_en_i,
+
+    // Configuration, loop state and time base
+    input cfg_t               cfg_i,
+    input logic               freq_settled_i,
+    input logic signed [17:0] freq_est_i,
+    input coarse_t            coarse_i,
+
+    // Upstream receiver and line (responder)
+    input  logic       up_done_i,
+    input  rx_result_t up_result_i,
+    output logic       rx_hold_o,
+    output logic       up_tx_o,
+
+    // Downstream receiver (requester)
+    input  logic       dn_done_i,
+    input  rx_result_t dn_result_i,
+    output logic       dn_rx_en_o,
+
+    // Forwarder
+    output logic  cal_req_o,
+    output logic  cal_req_sync_o,
+    output seq_t  cal_req_tag_o,
+    input  logic  cal_launch_i,
+    input  time_t cal_t1_i,
+    output corr_t hop_delay_o,
+    output logic  cal_valid_o,
+
+    // Registers
+    output logic    cal_busy_o,
+    output logic    cal_done_o,
+    output events_t events_o
+);
+
+  // ===========================================================================
+  // Widths and constants
+  // ===========================================================================
+
+  localparam int unsigned FREQ_W = 18;
+  localparam int unsigned FREQ_SHIFT = 28;
+  localparam int unsigned CORR_SHIFT = CORR_FRAC - FINE_W;
+  localparam int unsigned LOG2_W = 3;
+  localparam int unsigned RETRY_W = 4;
+  localparam int unsigned TIMEOUT_W = 16;
+  localparam int unsigned MAX_LOG2 = (1 << LOG2_W) - 1;
+  localparam int unsigned EXCH_W = MAX_LOG2;
+
+  // Round trip of one exchange, bounded by the time-out
+  localparam int unsigned RTT_W = TIMEOUT_W + FINE_W;
+  localparam int unsigned SUM_RTT_W = RTT_W + MAX_LOG2;
+  localparam int unsigned SUM_TURN_W = CORR_W + MAX_LOG2;
+
+  // Serial product of the round-trip sum and y
+  localparam int unsigned ACC_W = FREQ_W + 1;
+  localparam int unsigned PROD_W = ACC_W + SUM_RTT_W;
+  localparam int unsigned STEP_W = $clog2(SUM_RTT_W + 1);
+  localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(SUM_RTT_W - 1);
+  localparam int unsigned MASTER_W = SUM_RTT_W + 1;
+  localparam int unsigned DIFF_W = 32;
+
+  // Responder turnaround
+  localparam int unsigned TURN_W = 18;
+  localparam int unsigned TURN_PROD_W = ACC_W + TURN_W;
+  localparam int unsigned TURN_STEP_W = $clog2(TURN_W);
+  localparam logic [TURN_STEP_W-1:0] TURN_STEP_LAST = TURN_STEP_W'(TURN_W - 1);
+  localparam int unsigned TURN_MASTER_W = TURN_W + 2;
+  localparam int unsigned TURN_CORR_W = CORR_W + 2;
+  localparam int unsigned HOLD_W = $clog2(CAL_HOLD_CYCLES + 1);
+
+  // Cycles from the cycle that computes the turnaround to the launch
+  localparam int unsigned LAUNCH_LEAD = TURN_W + 3;
+  localparam time_t LEAD_TIME = time_t'(LAUNCH_LEAD) << FINE_W;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    CAL_IDLE   = 4'd0,
+    CAL_ISSUE  = 4'd1,
+    CAL_LAUNCH = 4'd2,
+    CAL_WAIT   = 4'd3,
+    CAL_RTT    = 4'd4,
+    CAL_TAKE   = 4'd5,
+    CAL_LOAD   = 4'd6,
+    CAL_MUL    = 4'd7,
+    CAL_MASTER = 4'd8,
+    CAL_DIFF   = 4'd9,
+    CAL_FINISH = 4'd10
+  } cal_state_e;
+
+  typedef enum logic [2:0] {
+    RSP_IDLE   = 3'd0,
+    RSP_WAIT   = 3'd1,
+    RSP_MUL    = 3'd2,
+    RSP_MASTER = 3'd3,
+    RSP_SEND   = 3'd4,
+    RSP_SENT   = 3'd5
+  } rsp_state_e;
+
+  typedef struct packed {
+    cal_state_e           state;
+    logic                 busy;
+    logic                 auto_done;
+    logic                 issue_sync;
+    seq_t                 tag;
+    logic [LOG2_W-1:0]    log2;
+    logic [RETRY_W-1:0]   retry_max;
+    logic [TIMEOUT_W-1:0] timeout;
+    logic [EXCH_W-1:0]    exch;
+    logic [RETRY_W-1:0]   retries;
+    logic [TIMEOUT_W-1:0] timer;
+    logic                 rtt_ok;
+    logic [STEP_W-1:0]    step;
+    logic                 have_good;
+    logic                 ended;
+    corr_t                hop_good;
+    logic                 ev_done;
+    logic                 ev_fail;
+  } req_t;
+
+  typedef struct packed {
+    rsp_state_e             state;
+    seq_t                   tag;
+    time_t                  ts_lead;
+    logic [TURN_STEP_W-1:0] step;
+    corr_t                  corr;
+    logic [HOLD_W-1:0]      hold;
+  } rsp_t;
+
+  // ===========================================================================
+  // Requester
+  // ===========================================================================
+
+  req_t                         req_d;
+  req_t                         req_q;
+  logic                         req_gate_en;
+  logic                         req_clk;
+
+  logic                         start;
+  logic                         resp_seen;
+  logic                         resp_valid;
+  logic                         resp_match;
+  time_t                        rtt_full;
+  logic                         rtt_fits;
+  logic                         exch_fail;
+  logic        [    EXCH_W-1:0] exch_last;
+  logic                         sum_take;
+  logic signed [     ACC_W-1:0] acc_next;
+  logic signed [    DIFF_W-1:0] rtt_corr;
+  logic signed [    DIFF_W-1:0] hop_shifted;
+
+  // Exchange and run data, in flops without reset that each run loads first
+  time_t                        t1_q;
+  time_t                        t4_q;
+  logic        [     RTT_W-1:0] rtt_q;
+  corr_t                        resp_turn_q;
+  logic        [ SUM_RTT_W-1:0] sum_rtt_q;
+  logic        [SUM_TURN_W-1:0] sum_turn_q;
+  logic signed [    FREQ_W-1:0] freq_q;
+  logic        [    PROD_W-1:0] prod_q;
+  logic signed [  MASTER_W-1:0] rtt_master_q;
+  logic signed [    DIFF_W-1:0] diff_q;
+
+  assign start = (req_q.state == CAL_IDLE) &&
+      (cfg_i.cal_start || (freq_settled_i && !req_q.auto_done));
+
+  // Response checks
+  assign resp_seen = (req_q.state == CAL_WAIT) && (req_q.timer != '0) && dn_done_i;
+  assign resp_valid = dn_result_i.crc_ok && dn_result_i.code_ok && dn_result_i.ts_ok;
+  assign resp_match = resp_valid && (dn_result_i.frame.ftype == FT_CAL_RESP) &&
+      (dn_result_i.frame.seq == req_q.tag);
+  assign rtt_full = t4_q - t1_q;
+  assign rtt_fits = (rtt_full[TIME_W-1:RTT_W] == '0);
+
+  // A timed-out, corrupted or impossible response costs a retry
+  assign exch_fail = ((req_q.state == CAL_WAIT) && (req_q.timer == '0)) ||
+      (resp_seen && !resp_valid) || ((req_q.state == CAL_TAKE) && !req_q.rtt_ok);
+
+  assign exch_last = EXCH_W'((1 << req_q.log2) - 1);
+  assign sum_take = (req_q.state == CAL_TAKE) && req_q.rtt_ok;
+
+  // Shift-add step, low bit of the multiplier first
+  assign acc_next = $signed(prod_q[PROD_W-1-:ACC_W]) + (prod_q[0] ? ACC_W'(freq_q) : ACC_W'(0));
+
+  // Hop delay in correction units
+  assign rtt_corr = DIFF_W'(rtt_master_q) <<< CORR_SHIFT;
+  assign hop_shifted = diff_q >>> ({1'b0, req_q.log2} + 1'b1);
+
+  always_ff @(posedge req_clk) begin
+    if ((req_q.state == CAL_LAUNCH) && cal_launch_i) begin
+      t1_q <= cal_t1_i;
+    end
+    if (resp_seen && resp_match) begin
+      t4_q        <= dn_result_i.ts;
+      resp_turn_q <= dn_result_i.frame.corr;
+    end
+    if (req_q.state == CAL_RTT) begin
+      rtt_q <= rtt_full[RTT_W-1:0];
+    end
+    if (start) begin
+      sum_rtt_q  <= '0;
+      sum_turn_q <= '0;
+    end else if (sum_take) begin
+      sum_rtt_q  <= sum_rtt_q + SUM_RTT_W'(rtt_q);
+      sum_turn_q <= sum_turn_q + SUM_TURN_W'(resp_turn_q);
+    end
+    if (req_q.state == CAL_LOAD) begin
+      freq_q       <= freq_est_i;
+      prod_q       <= PROD_W'(sum_rtt_q);
+      rtt_master_q <= MASTER_W'(sum_rtt_q);
+      diff_q       <= DIFF_W'(sum_turn_q);
+    end else if (req_q.state == CAL_MUL) begin
+      prod_q <= {acc_next[ACC_W-1], acc_next, prod_q[SUM_RTT_W-1:1]};
+    end
+    // Each subtraction takes its minuend from its own register, so no adder is
+    // shared with the accumulators
+    if (req_q.state == CAL_MASTER) begin
+      rtt_master_q <= rtt_master_q - MASTER_W'($signed(prod_q) >>> FREQ_SHIFT);
+    end
+    if (req_q.state == CAL_DIFF) begin
+      diff_q <= rtt_corr - diff_q;
+    end
+  end
+
+  always_comb begin
+    req_d           = req_q;
+    req_d.ev_done   = 1'b0;
+    req_d.ev_fail   = 1'b0;
+    req_d.auto_done = req_q.auto_done || freq_settled_i;
+
+    unique case (req_q.state)
+      CAL_IDLE: begin
+        if (start) begin
+          req_d.state      = CAL_ISSUE;
+          req_d.busy       = 1'b1;
+          req_d.issue_sync = 1'b1;
+          req_d.tag        = req_q.tag + 1'b1;
+          req_d.log2       = cfg_i.cal_log2;
+          req_d.retry_max  = cfg_i.cal_retry;
+          req_d.timeout    = cfg_i.cal_timeout;
+          req_d.exch       = '0;
+          req_d.retries    = '0;
+        end
+      end
+
+      CAL_ISSUE: begin
+        req_d.state = CAL_LAUNCH;
+      end
+
+      CAL_LAUNCH: begin
+        if (cal_launch_i) begin
+          req_d.state = CAL_WAIT;
+          req_d.timer = req_q.timeout;
+        end
+      end
+
+      CAL_WAIT: begin
+        if (resp_seen && resp_match) begin
+          req_d.state = CAL_RTT;
+        end else begin
+          req_d.timer = req_q.timer - 1'b1;
+        end
+      end
+
+      CAL_RTT: begin
+        req_d.state  = CAL_TAKE;
+        req_d.rtt_ok = rtt_fits;
+      end
+
+      // The responder holds its receiver on, so the next request goes at once
+      CAL_TAKE: begin
+        req_d.exch = req_q.exch + 1'b1;
+        if (req_q.exch == exch_last) begin
+          req_d.state = CAL_LOAD;
+        end else begin
+          req_d.state      = CAL_ISSUE;
+          req_d.issue_sync = 1'b0;
+          req_d.tag        = req_q.tag + 1'b1;
+        end
+      end
+
+      CAL_LOAD: begin
+        req_d.state = CAL_MUL;
+        req_d.step  = '0;
+      end
+
+      CAL_MUL: begin
+        req_d.step = req_q.step + 1'b1;
+        if (req_q.step == STEP_LAST) begin
+          req_d.state = CAL_MASTER;
+        end
+      end
+
+      CAL_MASTER: begin
+        req_d.state = CAL_DIFF;
+      end
+
+      CAL_DIFF: begin
+        req_d.state = CAL_FINISH;
+      end
+
+      CAL_FINISH: begin
+        req_d.state     = CAL_IDLE;
+        req_d.busy      = 1'b0;
+        req_d.ended     = 1'b1;
+        req_d.have_good = 1'b1;
+        req_d.ev_done   = 1'b1;
+        if (hop_shifted < 0) begin
+          req_d.hop_good = '0;
+        end else if (hop_shifted[DIFF_W-1:CORR_W] != '0) begin
+          req_d.hop_good = '1;
+        end else begin
+          req_d.hop_good = hop_shifted[CORR_W-1:0];
+        end
+      end
+
+      default: begin
+        req_d.state = CAL_IDLE;
+        req_d.busy  = 1'b0;
+      end
+    endcase
+
+    // Retry after the next flagged SYNC frame, or end the run
+    if (exch_fail) begin
+      if (req_q.retries == req_q.retry_max) begin
+        req_d.state   = CAL_IDLE;
+        req_d.busy    = 1'b0;
+        req_d.ended   = 1'b1;
+        req_d.ev_fail = 1'b1;
+      end else begin
+        req_d.state      = CAL_ISSUE;
+        req_d.issue_sync = 1'b1;
+        req_d.tag        = req_q.tag + 1'b1;
+        req_d.retries    = req_q.retries + 1'b1;
+      end
+      req_d.exch = req_q.exch;
+    end
+  end
+
+  localparam int unsigned REQ_DATA_FLOPS = 2 * TIME_W + RTT_W + CORR_W + SUM_RTT_W + SUM_TURN_W + FREQ_W +
+      PROD_W + MASTER_W + DIFF_W;
+
+  assign req_gate_en = start || (freq_settled_i && !req_q.auto_done) ||
+      !(req_q.state inside {CAL_IDLE, CAL_LAUNCH}) || cal_launch_i || req_q.ev_done ||
+      req_q.ev_fail;
+
+  vp_clock_gate #(
+      .FLOPS($bits(req_t) + REQ_DATA_FLOPS)
+  ) u_req_gate (
+      .clk_i    (clk_i),
+      .en_i     (req_gate_en),
+      .test_en_i(test_en_i),
+      .clk_o    (req_clk)
+  );
+
+  always_ff @(posedge req_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      req_q <= req_d;
+    end
+  end
+
+  // ===========================================================================
+  // Requester outputs
+  // ===========================================================================
+
+  assign cal_req_o      = (req_q.state == CAL_ISSUE);
+  assign cal_req_sync_o = req_q.issue_sync;
+  assign cal_req_tag_o  = req_q.tag;
+  assign dn_rx_en_o     = req_q.busy;
+  assign hop_delay_o    = req_q.have_good ? req_q.hop_good : cfg_i.hop_default;
+  assign cal_valid_o    = req_q.ended;
+  assign cal_busy_o     = req_q.busy;
+  assign cal_done_o     = req_q.have_good;
+
+  always_comb begin
+    events_o              = '0;
+    events_o[EV_CAL_DONE] = req_q.ev_done;
+    events_o[EV_CAL_FAIL] = req_q.ev_fail;
+  end
+
+  // ===========================================================================
+  // Responder
+  // ===========================================================================
+
+  rsp_t                            rsp_d;
+  rsp_t                            rsp_q;
+  logic                            rsp_gate_en;
+  logic                            rsp_clk;
+
+  logic                            rsp_take;
+  time_t                           turn_full;
+  logic signed [        ACC_W-1:0] turn_acc_next;
+  logic signed [TURN_MASTER_W-1:0] turn_master;
+  logic signed [  TURN_CORR_W-1:0] turn_corr;
+
+  logic                            tx_send;
+  frame_t                          tx_frame;
+  logic                            tx_ready;
+  logic                            tx_launch;
+  coarse_t                         tx_launch_coarse;
+
+  // A request that meets a response still in progress is not answered
+  assign rsp_take = up_done_i && up_result_i.crc_ok && up_result_i.code_ok &&
+      up_result_i.ts_ok && (up_result_i.frame.ftype == FT_CAL_REQ) && (rsp_q.state == RSP_IDLE);
+
+  // Launch time of the response minus the request timestamp
+  assign turn_full = {coarse_i, {FINE_W{1'b0}}} - rsp_q.ts_lead;
+
+  // Operands in data flops without reset, loaded once the launch cycle is fixed
+  logic        [     TURN_W-1:0] turn_q;
+  logic signed [     FREQ_W-1:0] turn_freq_q;
+  logic        [TURN_PROD_W-1:0] turn_prod_q;
+  logic                          operand_load;
+
+  assign operand_load = (rsp_q.state == RSP_WAIT) && tx_ready;
+
+  // Shift-add step, low bit of the turnaround first
+  assign turn_acc_next = $signed(
+      turn_prod_q[TURN_PROD_W-1-:ACC_W]
+  ) + (turn_prod_q[0] ? ACC_W'(turn_freq_q) : ACC_W'(0));
+
+  always_ff @(posedge rsp_clk) begin
+    if (operand_load) begin
+      turn_q      <= turn_full[TURN_W-1:0];
+      turn_freq_q <= freq_est_i;
+      turn_prod_q <= TURN_PROD_W'(turn_full[TURN_W-1:0]);
+    end else if (rsp_q.state == RSP_MUL) begin
+      turn_prod_q <= {turn_acc_next[ACC_W-1], turn_acc_next, turn_prod_q[TURN_W-1:1]};
+    end
+  end
+
+  assign turn_master = $signed(
+      {2'b00, turn_q}
+  ) - TURN_MASTER_W'($signed(
+      turn_prod_q
+  ) >>> FREQ_SHIFT);
+  assign turn_corr = TURN_CORR_W'(turn_master) <<< CORR_SHIFT;
+
+  always_comb begin
+    rsp_d = rsp_q;
+    if (rsp_q.hold != '0) begin
+      rsp_d.hold = rsp_q.hold - 1'b1;
+    end
+
+    unique case (rsp_q.state)
+      RSP_IDLE: begin
+        if (rsp_take) begin
+          rsp_d.state   = RSP_WAIT;
+          rsp_d.tag     = up_result_i.frame.seq;
+          rsp_d.ts_lead = up_result_i.ts - LEAD_TIME;
+          rsp_d.hold    = '0;
+        end
+      end
+
+      // The transmitter stays free once seen free, so the launch is
+      // LAUNCH_LEAD cycles ahead
+      RSP_WAIT: begin
+        if (tx_ready) begin
+          rsp_d.state = RSP_MUL;
+          rsp_d.step  = '0;
+        end
+      end
+
+      RSP_MUL: begin
+        rsp_d.step = rsp_q.step + 1'b1;
+        if (rsp_q.step == TURN_STEP_LAST) begin
+          rsp_d.state = RSP_MASTER;
+        end
+      end
+
+      RSP_MASTER: begin
+        rsp_d.state = RSP_SEND;
+        if (turn_corr < 0) begin
+          rsp_d.corr = '0;
+        end else if (turn_corr[TURN_CORR_W-1:CORR_W] != '0) begin
+          rsp_d.corr = '1;
+        end else begin
+          rsp_d.corr = turn_corr[CORR_W-1:0];
+        end
+      end
+
+      RSP_SEND: begin
+        rsp_d.state = RSP_SENT;
+      end
+
+      // The hold runs from the end of the response's gap
+      RSP_SENT: begin
+        if (tx_ready) begin
+          rsp_d.state = RSP_IDLE;
+          rsp_d.hold  = HOLD_W'(CAL_HOLD_CYCLES);
+        end
+      end
+
+      default: begin
+        rsp_d.state = RSP_IDLE;
+      end
+    endcase
+  end
+
+  assign rsp_gate_en = rsp_take || (rsp_q.state != RSP_IDLE) || (rsp_q.hold != '0);
+
+  vp_clock_gate #(
+      .FLOPS($bits(rsp_t) + TURN_W + FREQ_W + TURN_PROD_W)
+  ) u_rsp_gate (
+      .clk_i    (clk_i),
+      .en_i     (rsp_gate_en),
+      .test_en_i(test_en_i),
+      .clk_o    (rsp_clk)
+  );
+
+  always_ff @(posedge rsp_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  // ===========================================================================
+  // Upstream transmitter
+  // ===========================================================================
+
+  always_comb begin
+    tx_frame       = '0;
+    tx_frame.ftype = FT_CAL_RESP;
+    tx_frame.seq   = rsp_q.tag;
+    tx_frame.corr  = rsp_q.corr;
+  end
+
+  assign tx_send   = (rsp_q.state == RSP_SEND);
+  assign rx_hold_o = (rsp_q.state != RSP_IDLE) || (rsp_q.hold != '0);
+
+  vp_link_tx u_up_tx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .test_en_i      (test_en_i),
+      .coarse_i       (coarse_i),
+      .send_i         (tx_send),
+      .frame_i        (tx_frame),
+      .ready_o        (tx_ready),
+      .line_o         (up_tx_o),
+      .launch_o       (tx_launch),
+      .launch_coarse_o(tx_launch_coarse)
+  );
+
+  // Configuration of other units
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+    cfg_i.en,
+    cfg_i.gate_en,
+    cfg_i.p_nom,
+    cfg_i.frame_m,
+    cfg_i.win,
+    cfg_i.win_grow,
+    cfg_i.guard,
+    cfg_i.holdover_limit,
+    cfg_i.lock_thresh,
+    cfg_i.lock_count,
+    cfg_i.kp_acq,
+    cfg_i.ki_acq,
+    cfg_i.kp_trk,
+    cfg_i.ki_trk,
+    cfg_i.i_max,
+    cfg_i.recip,
+    cfg_i.phase_base,
+    cfg_i.mode,
+    cfg_i.dt_h,
+    cfg_i.dt_l,
+    cfg_i.min_pulse
+  };
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef VP_NO_SVA
+  logic  cal_state_legal;
+  logic  rsp_state_legal;
+  logic  exch_open;
+  logic  turn_fits;
+  logic  turn_exact;
+  logic  sum_exact;
+  logic  req_seen;
+  time_t launch_time;
+
+  assign cal_state_legal = req_q.state inside {CAL_IDLE, CAL_ISSUE, CAL_LAUNCH, CAL_WAIT,
+      CAL_RTT, CAL_TAKE, CAL_LOAD, CAL_MUL, CAL_MASTER, CAL_DIFF, CAL_FINISH};
+  assign rsp_state_legal = rsp_q.state inside {RSP_IDLE, RSP_WAIT, RSP_MUL, RSP_MASTER, RSP_SEND,
+      RSP_SENT};
+  assign exch_open = req_q.state inside {CAL_ISSUE, CAL_LAUNCH, CAL_WAIT, CAL_RTT, CAL_TAKE};
+  assign turn_fits = (turn_full[TIME_W-1:TURN_W] == '0);
+  assign turn_exact = ($signed(turn_prod_q) == TURN_PROD_W'($signed({1'b0, turn_q}) * turn_freq_q));
+  assign sum_exact = ($signed(prod_q) == PROD_W'($signed({1'b0, sum_rtt_q}) * freq_q));
+  assign req_seen = up_done_i && up_result_i.crc_ok && (up_result_i.frame.ftype == FT_CAL_REQ);
+  assign launch_time = {tx_launch_coarse, {FINE_W{1'b0}}};
+`endif
+
+  `VP_ASSERT_KNOWN(UpTxKnown_A, up_tx_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(DnRxEnKnown_A, dn_rx_en_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(RxHoldKnown_A, rx_hold_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(CalReqKnown_A, cal_req_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(HopDelayKnown_A, hop_delay_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(StatusKnown_A, {cal_busy_o, cal_done_o, cal_valid_o}, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(EventsKnown_A, events_o, clk_i, rst_ni)
+  `VP_ASSERT(CalStateLegal_A, cal_state_legal, clk_i, rst_ni)
+  `VP_ASSERT(RspStateLegal_A, rsp_state_legal, clk_i, rst_ni)
+  `VP_ASSERT(BusyMatchesState_A, cal_busy_o == (req_q.state != CAL_IDLE), clk_i, rst_ni)
+  `VP_ASSERT(RequestPulse_A, cal_req_o |=> !cal_req_o, clk_i, rst_ni)
+  `VP_ASSERT(LaunchAwaited_A, cal_launch_i |-> req_q.state == CAL_LAUNCH, clk_i, rst_ni)
+  `VP_ASSERT(OneOutcome_A, !(req_q.ev_done && req_q.ev_fail), clk_i, rst_ni)
+  `VP_ASSERT(RetryBound_A, req_q.busy |-> req_q.retries <= req_q.retry_max, clk_i, rst_ni)
+  `VP_ASSERT(ExchangeBound_A, exch_open |-> req_q.exch <= exch_last, clk_i, rst_ni)
+  `VP_ASSERT(SumProductExact_A, (req_q.state == CAL_MASTER) |-> sum_exact, clk_i, rst_ni)
+  `VP_ASSERT(DoneKeepsGood_A, cal_done_o |=> cal_done_o, clk_i, rst_ni)
+  `VP_ASSERT(EndedHolds_A, cal_valid_o |=> cal_valid_o, clk_i, rst_ni)
+  `VP_ASSERT(StartIgnoredWhileBusy_A, cal_busy_o && cfg_i.cal_start |=> cal_busy_o, clk_i, rst_ni)
+  `VP_ASSERT(SendWhenReady_A, tx_send |-> tx_ready, clk_i, rst_ni)
+  `VP_ASSERT(ReadyHeld_A, (rsp_q.state inside {RSP_MUL, RSP_MASTER, RSP_SEND}) |-> tx_ready, clk_i,
+             rst_ni)
+  `VP_ASSERT(TurnFits_A, operand_load |-> turn_fits, clk_i, rst_ni)
+  `VP_ASSERT(TurnProductExact_A, (rsp_q.state == RSP_MASTER) |-> turn_exact, clk_i, rst_ni)
+  `VP_ASSERT(RespLaunchTime_A,
+             tx_launch |-> (launch_time - rsp_q.ts_lead == time_t'(turn_q) + LEAD_TIME), clk_i,
+             rst_ni)
+  `VP_ASSERT(HoldWhileResponding_A, rsp_q.state != RSP_IDLE |-> rx_hold_o, clk_i, rst_ni)
+  `VP_ASSERT(ReqGateHolds_A, !req_gate_en |-> req_d == req_q, clk_i, rst_ni)
+  `VP_ASSERT(RspGateHolds_A, !rsp_gate_en |-> rsp_d == rsp_q, clk_i, rst_ni)
+  `VP_COVER(RunDone_C, req_q.ev_done, clk_i, rst_ni)
+  `VP_COVER(RunFailed_C, req_q.ev_fail, clk_i, rst_ni)
+  `VP_COVER(Retry_C, exch_fail && (req_q.retries != req_q.retry_max), clk_i, rst_ni)
+  `VP_COVER(TagMismatch_C, resp_seen && resp_valid && !resp_match, clk_i, rst_ni)
+  `VP_COVER(StartWhileBusy_C, cal_busy_o && cfg_i.cal_start, clk_i, rst_ni)
+  `VP_COVER(ResponseSent_C, tx_launch, clk_i, rst_ni)
+  `VP_COVER(RequestWhileResponding_C, req_seen && (rsp_q.state != RSP_IDLE), clk_i, rst_ni)
+
+endmodule
