@@ -1,0 +1,1071 @@
+// =============================================================================
+// block_model.cpp : transaction-level reference model of one module
+// =============================================================================
+#include "block_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <limits>
+
+namespace vp {
+
+namespace {
+
+constexpr int64_t kNever = std::numeric_limits<int64_t>::max();
+
+int64_t round_div(int64_t num, int64_t den) {
+  int64_t q = num / den;
+  const int64_t rem = num - q * den;
+  if (2 * rem >= den) ++q;
+  return q;
+}
+
+int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(value)); }
+
+}  // namespace
+
+const char* event_name(unsigned bit) {
+  static const char* names[] = {"LOCK",     "HOLDOVER", "LOS",      "SEQ_JUMP", "CMD_APPLY",
+                                "CMD_LATE", "CMD_DROP", "AXIS_ERR", "FAULT",    "CRC_ERR",
+                                "CODE_ERR", "WIN_REJ",  "TDC_MISS", "CAP",      "CAL_DONE",
+                                "CAL_FAIL", "ILOCK",    "MISS"};
+  return bit < 18 ? names[bit] : "?";
+}
+
+const char* state_name(unsigned state) {
+  static const char* names[] = {"OFF", "ACQUIRE", "TRACK", "HOLDOVER", "LOS"};
+  return state < 5 ? names[state] : "?";
+}
+
+template <typename T>
+T BlockModel::Logged<T>::before(int64_t cycle) const {
+  T value{};
+  for (const auto& entry : log) {
+    if (entry.first < cycle) value = entry.second;
+  }
+  return value;
+}
+
+// =============================================================================
+// Construction and reset
+// =============================================================================
+
+BlockModel::BlockModel(unsigned nph, unsigned fine_w)
+    : nph_(nph), fine_w_(fine_w), period_w_(13 + fine_w + 24) {
+  reset();
+}
+
+void BlockModel::reset() {
+  const uint32_t one = 1u << fine_w_;
+  regs_.clear();
+  regs_[reg::kCtrl] = 0;
+  regs_[reg::kPNomFrac] = 0;
+  regs_[reg::kPNomInt] = 480 * one;
+  regs_[reg::kFrame] = 16;
+  regs_[reg::kWin] = 16 * one;
+  regs_[reg::kWinGrow] = one;
+  regs_[reg::kGuard] = 96;
+  regs_[reg::kHoldover] = 32;
+  regs_[reg::kLock] = (one / 2) | (4u << 16);
+  regs_[reg::kKpAcq] = 0x30000 | (22u << 24);
+  regs_[reg::kKiAcq] = 0x20000 | (23u << 24);
+  regs_[reg::kKpTrk] = 0x31EB8 | (25u << 24);
+  regs_[reg::kKiTrk] = 0x28F5C | (30u << 24);
+  regs_[reg::kIMax] = 0x20000000;
+  regs_[reg::kRecip] = 139810 | ((8u + static_cast<uint32_t>(fine_w_)) << 24);
+  regs_[reg::kPhaseCfg] = 0;
+  regs_[reg::kDeadtime] = (16 * one) | ((16 * one) << 16);
+  regs_[reg::kMinPulse] = 4 * one;
+  regs_[reg::kCalCtrl] = (3u << 1) | (8u << 4) | (2048u << 16);
+  regs_[reg::kHopDefault] = 0;
+  regs_[reg::kEventEn] = 0;
+  p_nom_frac_staged_ = 0;
+
+  gate_en_ = {};
+  mode_ = {};
+  dt_h_ = {};
+  dt_l_ = {};
+  min_pulse_ = {};
+  gate_en_.set(-1000, 0);
+  mode_.set(-1000, 0);
+  dt_h_.set(-1000, 16 * one);
+  dt_l_.set(-1000, 16 * one);
+  min_pulse_.set(-1000, 4 * one);
+  duty_.assign(nph_, Logged<unsigned>{});
+  for (auto& d : duty_) d.set(-1000, 0);
+
+  events_ = 0;
+  event_history_ = 0;
+  for (auto& c : counters_) c = 0;
+  cap_valid_ = false;
+  cap_ = {};
+  fault_latch_ = 0;
+  fault_in_ = 0;
+  fault_log_.clear();
+
+  // Reference carrier from Z(0) = 0 at P_NOM
+  const uint64_t p_nom = uint64_t{480 * one} << 24;
+  valleys_.clear();
+  base_ = 0;
+  Valley v0;
+  v0.zq = 0;
+  v0.period = p_nom;
+  v0.committed = true;
+  v0.boundary = true;
+  v0.offset.assign(nph_, 0);
+  valleys_.push_back(v0);
+  Valley v1;
+  v1.zq = static_cast<int64_t>(p_nom);
+  v1.pidx = 1;
+  v1.offset.assign(nph_, 0);
+  valleys_.push_back(v1);
+  next_commit_ = 1;
+  next_occur_ = 0;
+  staged_ = p_nom;
+  period_in_force_ = p_nom;
+  pending_stage_.clear();
+  seq_now_ = 0;
+  pidx_now_ = 0;
+  last_boundary_k_ = 0;
+  last_boundary_z_ = 0;
+  now_ = -1;
+
+  state_ = kOff;
+  locked_ = false;
+  stepped_ = false;
+  step_cv_ = false;
+  freq_settled_ = false;
+  lock_count_ = 0;
+  settle_count_ = 0;
+  have_last_e_ = false;
+  last_e_ = 0;
+  misses_ = 0;
+  w_eff_ = 16 * one;
+  arrival_ = 0;
+  phase_err_ = 0;
+  servo_ = {};
+  servo_.period = p_nom;
+  lock_cycle_ = -1;
+  los_cycle_ = -1;
+
+  window_active_ = false;
+  window_ = {};
+  window_k_ = -1;
+  next_window_k_ = -1;
+  pending_.clear();
+
+  n_ = 0;
+  cmd_pending_ = false;
+  cmd_late_ = false;
+  mismatch_pending_ = false;
+  respread_until_ = -1;
+
+  phases_.assign(nph_, PhaseRun(static_cast<unsigned>(fine_w_)));
+  for (auto& p : phases_) p.next_k = 0;
+  leg_edges_.assign(2 * nph_, {});
+  dont_care_.assign(nph_, {});
+  plans_.assign(nph_, {});
+  phase_valleys_.assign(nph_, {});
+}
+
+// =============================================================================
+// Registers
+// =============================================================================
+
+uint32_t BlockModel::reg_mask(uint32_t addr) const {
+  switch (addr) {
+    case reg::kCtrl: return 0x3;
+    case reg::kPNomFrac: return 0xFFFFFF;
+    case reg::kPNomInt: return (1u << (13 + fine_w_)) - 1;
+    case reg::kFrame: return 0xFF;
+    case reg::kWin:
+    case reg::kWinGrow: return 0xFFFFF;
+    case reg::kGuard: return 0xFFFF;
+    case reg::kHoldover: return 0xFF;
+    case reg::kLock: return 0xFFFFF;
+    case reg::kKpAcq:
+    case reg::kKiAcq:
+    case reg::kKpTrk:
+    case reg::kKiTrk:
+    case reg::kRecip: return 0x3F03FFFF;
+    case reg::kIMax: return 0x7FFFFFFF;
+    case reg::kPhaseCfg: return 0xFF1F;
+    case reg::kDeadtime: return 0xFFFFFFFF;
+    case reg::kMinPulse: return 0xFFFF;
+    case reg::kCalCtrl: return 0xFFFF00FE;
+    case reg::kHopDefault: return 0xFFFFFF;
+    case reg::kEventEn: return 0x3FFFF;
+    default: return 0;
+  }
+}
+
+void BlockModel::apb_write(int64_t cycle, uint32_t addr, uint32_t data, unsigned strb) {
+  advance(cycle);
+  addr &= 0xFFC;
+  uint32_t bytes = 0;
+  for (unsigned b = 0; b < 4; ++b) {
+    if (strb & (1u << b)) bytes |= 0xFFu << (8 * b);
+  }
+
+  // Side-effect registers
+  if (addr == reg::kEvent) {
+    events_ &= ~(data & bytes);
+    if ((data & bytes) & (1u << kEvCap)) cap_valid_ = false;
+    return;
+  }
+  if (addr >= reg::kMissCnt && addr <= reg::kTdcMissCnt) {
+    if (bytes) counters_[(addr - reg::kMissCnt) / 4] = 0;
+    return;
+  }
+  if (addr == reg::kFault) {
+    const uint32_t clear = data & bytes & ((1u << nph_) - 1);
+    fault_latch_ &= ~(clear & ~fault_in_);
+    fault_log_.push_back({cycle, fault_latch_});
+    return;
+  }
+
+  const uint32_t mask = reg_mask(addr);
+  if (!mask) return;
+  const uint32_t old = regs_[addr];
+  uint32_t value = (old & ~bytes) | (data & bytes);
+  value &= mask;
+  if (addr == reg::kCalCtrl) value &= ~1u;
+  if (addr == reg::kPNomFrac) {
+    p_nom_frac_staged_ = value;
+    regs_[addr] = value;
+    return;
+  }
+  regs_[addr] = value;
+  write_field(cycle, addr, value);
+  (void)old;
+}
+
+void BlockModel::write_field(int64_t cycle, uint32_t addr, uint32_t value) {
+  switch (addr) {
+    case reg::kCtrl: {
+      const bool en = value & 1u;
+      const bool gate_en = (value >> 1) & 1u;
+      const bool old_gate = gate_en_.before(cycle + 1) != 0;
+      gate_en_.set(cycle, gate_en ? 1u : 0u);
+      if (!en && state_ != kOff) enter_off(cycle + 1);
+      if (en && state_ == kOff) {
+        state_ = kAcquire;
+        stepped_ = false;
+      }
+      if (old_gate && !gate_en) {
+        for (unsigned i = 0; i < nph_; ++i) force_off(i, cycle, 4);
+      }
+      break;
+    }
+    case reg::kPNomInt: {
+      if (state_ == kOff) stage(cycle + 1, cycle + 4, (uint64_t{value} << 24) | p_nom_frac_staged_);
+      break;
+    }
+    case reg::kPhaseCfg: mode_.set(cycle, (value >> 8) & 0xFF); break;
+    case reg::kDeadtime:
+      dt_h_.set(cycle, value & 0xFFFF);
+      dt_l_.set(cycle, value >> 16);
+      break;
+    case reg::kMinPulse: min_pulse_.set(cycle, value & 0xFFFF); break;
+    default: break;
+  }
+}
+
+bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) const {
+  addr &= 0xFFC;
+  mask = 0xFFFFFFFF;
+  value = 0;
+  auto it = regs_.find(addr);
+  if (addr == reg::kId) {
+    value = (0x5650u << 16) | (nph_ << 8) | static_cast<uint32_t>(fine_w_);
+    return true;
+  }
+  if (it != regs_.end() && addr != reg::kPNomFrac) {
+    value = it->second;
+    if (addr == reg::kCalCtrl) value &= ~1u;
+    return true;
+  }
+  switch (addr) {
+    case reg::kPNomFrac:
+      value = regs_.at(reg::kPNomFrac);
+      mask = 0;
+      return true;
+    case reg::kStatus: {
+      value = state_ | (locked_ ? 8u : 0u) | (n_ << 8) | (seq_now_ << 16) | (pidx_now_ << 24);
+      mask = 0x00FF3F0F;
+      if (state_ == kOff) mask &= ~0x3F00u;
+      return true;
+    }
+    case reg::kCmdStatus:
+      value = cmd_pending_ ? (1u | (cmd_n_ << 8) | (cmd_seq_ << 16)) : 0u;
+      mask = cmd_pending_ ? 0x00FF3F01 : 0x1;
+      return true;
+    case reg::kHopDelay: value = regs_.at(reg::kHopDefault); mask = 0; return true;
+    case reg::kPhaseErr: value = static_cast<uint32_t>(phase_err_); return true;
+    case reg::kPeriodInt:
+      value = static_cast<uint32_t>(period_in_force_ >> 24);
+      mask = staged_ == period_in_force_ && pending_stage_.empty() ? 0xFFFFFFFF : 0;
+      return true;
+    case reg::kPeriodFrac:
+      value = static_cast<uint32_t>(period_in_force_ & 0xFFFFFF);
+      mask = staged_ == period_in_force_ && pending_stage_.empty() ? 0xFFFFFFFF : 0;
+      return true;
+    case reg::kInteg: value = static_cast<uint32_t>(servo_.integ); return true;
+    case reg::kFreqEst: value = static_cast<uint32_t>(servo_.freq_est) & 0x3FFFF; return true;
+    case reg::kArrival: value = static_cast<uint32_t>(arrival_); return true;
+    case reg::kPhaseStatus: {
+      uint32_t active = 0;
+      for (unsigned i = 0; i < nph_; ++i) {
+        const unsigned g = (regs_.at(reg::kPhaseCfg) & 0x1F) + i;
+        if (g < n_) active |= 1u << i;
+      }
+      value = active | (fault_in_ << 16);
+      mask = 0x00FF00FF;
+      return true;
+    }
+    case reg::kFault: value = fault_latch_; return true;
+    case reg::kMissCnt:
+    case reg::kCrcCnt:
+    case reg::kCodeCnt:
+    case reg::kWinRejCnt:
+    case reg::kSeqJumpCnt:
+    case reg::kTdcMissCnt: value = counters_[(addr - reg::kMissCnt) / 4]; return true;
+    case reg::kCapTs: value = cap_.ts; mask = cap_valid_ ? 0xFFFFFFFF : 0; return true;
+    case reg::kCapSeq:
+      value = cap_.seq | (cap_.corr_valid ? 0x100u : 0u);
+      mask = cap_valid_ ? 0xFFFFFFFF : 0;
+      return true;
+    case reg::kCapErr:
+      value = static_cast<uint32_t>(cap_.e_full);
+      mask = cap_valid_ ? 0xFFFFFFFF : 0;
+      return true;
+    case reg::kEvent: value = events_; return true;
+    default: mask = 0; return false;
+  }
+}
+
+// =============================================================================
+// Stream and fault inputs
+// =============================================================================
+
+void BlockModel::axis_beat(int64_t cycle, unsigned index, unsigned duty) {
+  advance(cycle);
+  if (index >= nph_) {
+    raise(kEvAxisErr, cycle);
+    return;
+  }
+  duty_[index].set(cycle, duty & 0xFFFF);
+}
+
+void BlockModel::fault_input(int64_t cycle, unsigned phase, bool level) {
+  advance(cycle);
+  if (level) {
+    fault_in_ |= 1u << phase;
+    fault_latch_ |= 1u << phase;
+    fault_log_.push_back({cycle, fault_latch_});
+    raise(kEvFault, cycle);
+    force_off(phase, cycle, kFaultOff);
+  } else {
+    fault_in_ &= ~(1u << phase);
+  }
+}
+
+// =============================================================================
+// Event loop
+// =============================================================================
+
+void BlockModel::advance(int64_t cycle) {
+  while (true) {
+    int64_t best = kNever;
+    int kind = -1;
+    unsigned which = 0;
+
+    // Frame reports; a frame still being sent gets its length once its type is in
+    for (Pending& p : pending_) {
+      if (!p.decoded && !p.rx.complete && p.rx.chips->size() >= 12) {
+        const auto& c = *p.rx.chips;
+        const unsigned len = frame_length((c[8] << 1) | c[10]);
+        if (len) p.report = p.rx.lead_cycle + static_cast<int64_t>(len) * kBitCycles;
+        p.rx.complete = true;
+      }
+    }
+    for (size_t i = 0; i < pending_.size(); ++i) {
+      if (pending_[i].report < best) {
+        best = pending_[i].report;
+        kind = 0;
+        which = static_cast<unsigned>(i);
+      }
+    }
+
+    // Window hold end
+    if (window_active_ && !window_waits()) {
+      const int64_t hold_end = cycle_of(window_.hi) + kRxHold;
+      if (hold_end < best) {
+        best = hold_end;
+        kind = 1;
+      }
+    }
+
+    // Window start
+    if (!window_active_ && next_window_k_ >= 0 && next_window_k_ <= last_index()) {
+      const int64_t known =
+          next_window_k_ - 1 >= base_ ? cycle_of(valley(next_window_k_ - 1).z_int()) - kRefLead : now_;
+      const int64_t when = std::max(known, window_start_);
+      if (when < best) {
+        best = when;
+        kind = 2;
+      }
+    }
+
+    // Reference commit
+    if (next_commit_ <= last_index()) {
+      const int64_t cc = cycle_of(valley(next_commit_).z_int()) - kRefLead;
+      if (cc < best) {
+        best = cc;
+        kind = 3;
+      }
+    }
+
+    // Phase commits
+    for (unsigned i = 0; i < nph_; ++i) {
+      const int64_t k = phases_[i].next_k;
+      if (k < base_ || k + 1 > last_index() || !valley(k).committed) continue;
+      const int64_t v = valley(k).z_int() + valley(k).offset[i];
+      const int64_t cc = cycle_of(v) - kCommitLead;
+      if (cc < best) {
+        best = cc;
+        kind = 4;
+        which = i;
+      }
+    }
+
+    // Valley occurrence
+    if (next_occur_ <= last_index()) {
+      const int64_t oc = cycle_of(valley(next_occur_).z_int());
+      if (oc < best) {
+        best = oc;
+        kind = 5;
+      }
+    }
+
+    if (kind < 0 || best > cycle) break;
+    const int64_t at = std::max(best, now_);
+    now_ = at;
+
+    switch (kind) {
+      case 0: {
+        Pending p = pending_[which];
+        pending_.erase(pending_.begin() + which);
+        report(p, at);
+        break;
+      }
+      case 1: outcome_miss(at); break;
+      case 2: maybe_start_window(at); break;
+      case 3: commit_ref(next_commit_, at); break;
+      case 4: commit_phase(which, phases_[which].next_k, best); break;
+      case 5: occur_valley(next_occur_, at); break;
+      default: break;
+    }
+  }
+  now_ = std::max(now_, cycle);
+
+  // Trim history
+  while (valleys_.size() > 8 && base_ + 4 < next_occur_) {
+    bool needed = false;
+    for (const auto& p : phases_) {
+      if (p.next_k <= base_ + 1) needed = true;
+    }
+    if (needed) break;
+    valleys_.pop_front();
+    ++base_;
+  }
+}
+
+// =============================================================================
+// Time base
+// =============================================================================
+
+void BlockModel::stage(int64_t lo, int64_t hi, uint64_t period) { pending_stage_.push_back({lo, hi, period}); }
+
+void BlockModel::commit_ref(int64_t k, int64_t cycle) {
+  // Staged period word
+  for (size_t i = 0; i < pending_stage_.size();) {
+    const Staged& s = pending_stage_[i];
+    if (s.hi <= cycle) {
+      staged_ = s.period;
+      pending_stage_.erase(pending_stage_.begin() + static_cast<long>(i));
+    } else if (s.lo <= cycle) {
+      ++ambiguities_;
+      char text[160];
+      std::snprintf(text, sizeof(text), "commit at cycle %lld falls inside servo latency [%lld, %lld]",
+                    static_cast<long long>(cycle), static_cast<long long>(s.lo),
+                    static_cast<long long>(s.hi));
+      notes_.push_back(text);
+      ++i;
+    } else {
+      ++i;
+    }
+  }
+
+  Valley& v = valley(k);
+  v.period = staged_;
+  v.committed = true;
+
+  // Next valley
+  Valley next;
+  next.zq = v.zq + static_cast<int64_t>(staged_);
+  const unsigned m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
+  next.pidx = (v.pidx + 1) % m;
+  next.boundary = next.pidx == 0;
+  next.seq = next.boundary ? ((v.seq + 1) & 0xFF) : v.seq;
+  next.offset.assign(nph_, 0);
+  valleys_.push_back(next);
+  compute_offsets(k + 1);
+  next_commit_ = k + 1;
+}
+
+void BlockModel::occur_valley(int64_t k, int64_t cycle) {
+  Valley& v = valley(k);
+  v.occurred = true;
+  if (cycle_of(v.z_int()) < cycle - 1) v.skipped = true;
+  seq_now_ = v.seq;
+  pidx_now_ = v.pidx;
+  period_in_force_ = v.period;
+  valley_log_.push_back({k, v.z_int(), v.period, v.seq, v.boundary, v.skipped});
+  if (v.boundary) {
+    last_boundary_k_ = k;
+    last_boundary_z_ = v.z_int();
+    boundary_commands(k, cycle);
+  }
+  next_occur_ = k + 1;
+}
+
+void BlockModel::renumber(int64_t from_k, unsigned seq_at_boundary) {
+  unsigned seq = seq_at_boundary;
+  for (int64_t k = from_k; k <= last_index(); ++k) {
+    Valley& v = valley(k);
+    if (v.boundary && k != from_k) seq = (seq + 1) & 0xFF;
+    v.seq = seq;
+  }
+}
+
+void BlockModel::apply_step(int64_t cycle, int64_t boundary_k, int32_t e_full, unsigned seq) {
+  // Future valleys move; the fraction of Z is kept
+  for (int64_t k = next_occur_; k <= last_index(); ++k) {
+    Valley& v = valley(k);
+    const int64_t old_cycle = cycle_of(v.z_int());
+    if (old_cycle >= cycle && old_cycle <= cycle + kServoMax + kReportSlack) {
+      notes_.push_back("valley inside the step latency");
+    }
+    v.zq += int64_t{e_full} * (int64_t{1} << 24);
+  }
+
+  // Sequence from the step boundary on
+  seq_now_ = seq;
+  const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
+  for (int64_t k = std::max(boundary_k, base_); k <= last_index(); ++k) {
+    valley(k).seq = (seq + static_cast<unsigned>((k - boundary_k) / m)) & 0xFF;
+  }
+}
+
+// =============================================================================
+// Frames and windows
+// =============================================================================
+
+void BlockModel::frame(const RxFrame& rx) {
+  advance(rx.lead_cycle);
+  Pending p;
+  p.rx = rx;
+  const uint32_t coarse = static_cast<uint32_t>(rx.lead_cycle) & ((1u << (32 - fine_w_)) - 1);
+  p.ts = (coarse << fine_w_) | static_cast<uint32_t>(rx.tdc_code < 0 ? 0 : rx.tdc_code);
+
+  // A frame still being sent upstream is decoded when it is reported
+  unsigned bits = kSyncBits;
+  if (rx.complete) {
+    p.dec = decode_chips(*rx.chips, rx.tdc_code >= 0, rx.partial);
+    p.decoded = true;
+    bits = p.dec.nbits;
+    if (p.dec.cls == kRxCodeErr || p.dec.cls == kRxTdcMiss) bits = p.dec.detect_bits;
+  }
+  p.report = rx.lead_cycle + static_cast<int64_t>(bits) * kBitCycles;
+  if (state_ == kOff) return;
+  if (window_active_) {
+    const bool always_on = state_ == kAcquire || state_ == kLos;
+    const int64_t hold_end = cycle_of(window_.hi) + kRxHold;
+    if ((always_on || rx.lead_cycle >= window_.rx_rise) && rx.lead_cycle <= hold_end) {
+      p.seen_by_window = true;
+    }
+  }
+  pending_.push_back(p);
+}
+
+void BlockModel::maybe_start_window(int64_t cycle) {
+  const int64_t k = next_window_k_;
+  const Valley& v = valley(k);
+  window_ = {};
+  window_.seq = v.seq;
+  window_.zf = v.z_int();
+  window_.pred = window_.zf + arrival_;
+  window_.w_eff = w_eff_;
+  window_.lo = window_.pred - w_eff_;
+  window_.hi = window_.pred + w_eff_;
+  const int64_t guard = regs_.at(reg::kGuard);
+  window_.rx_rise = std::max(cycle, cycle_of(window_.lo) - guard);
+  window_k_ = k;
+  window_active_ = true;
+  if (trace) {
+    std::printf("  model %s window start cycle %lld seq %u lo %lld hi %lld (cycles %lld..%lld)\n", name.c_str(),
+                static_cast<long long>(cycle), window_.seq, static_cast<long long>(window_.lo),
+                static_cast<long long>(window_.hi), static_cast<long long>(cycle_of(window_.lo)),
+                static_cast<long long>(cycle_of(window_.hi)));
+  }
+}
+
+void BlockModel::report(Pending& p, int64_t cycle) {
+  if (!p.decoded) {
+    p.dec = decode_chips(*p.rx.chips, p.rx.tdc_code >= 0, p.rx.partial);
+    p.decoded = true;
+  }
+  const Decoded& d = p.dec;
+  if (trace) {
+    std::printf("  model %s report cycle %lld lead %lld class %u seq %u ts 0x%08x state %s stepped %d window %d\n",
+                name.c_str(), static_cast<long long>(cycle), static_cast<long long>(p.rx.lead_cycle), d.cls, d.frame.seq, p.ts,
+                state_name(state_), stepped_, window_active_);
+  }
+  if (state_ == kOff) return;
+
+  // Receive errors
+  if (d.cls != kRxOk) {
+    if (d.cls == kRxTdcMiss) {
+      raise(kEvTdcMiss, cycle);
+      count(5);
+    } else if (d.cls == kRxCodeErr) {
+      raise(kEvCodeErr, cycle);
+      count(2);
+    } else {
+      raise(kEvCrcErr, cycle);
+      count(1);
+    }
+    if (window_active_ && p.seen_by_window && !window_waits() && cycle >= cycle_of(window_.hi) + kRxHold) {
+      outcome_miss(cycle);
+    }
+    return;
+  }
+  if (d.frame.type != kSync) {
+    // A calibration frame also holds the window until it is reported
+    if (window_active_ && p.seen_by_window && !window_waits() && cycle >= cycle_of(window_.hi) + kRxHold) {
+      outcome_miss(cycle);
+    }
+    return;
+  }
+
+  // Step in ACQUIRE before the first step and in LOS
+  if ((state_ == kAcquire && !stepped_) || state_ == kLos) {
+    take_step(p, cycle);
+    return;
+  }
+
+  if (!window_active_) {
+    notes_.push_back("CRC-valid SYNC frame reported with no window");
+    return;
+  }
+  const uint32_t lo = static_cast<uint32_t>(window_.lo);
+  const uint32_t hi = static_cast<uint32_t>(window_.hi);
+  const bool inside = static_cast<int32_t>(p.ts - lo) >= 0 && static_cast<int32_t>(hi - p.ts) >= 0;
+  if (inside) {
+    accept(p, cycle);
+    return;
+  }
+  raise(kEvWinRej, cycle);
+  count(3);
+  if (p.seen_by_window && !window_waits() && cycle >= cycle_of(window_.hi) + kRxHold) outcome_miss(cycle);
+}
+
+void BlockModel::take_step(Pending& p, int64_t cycle) {
+  const Frame& f = p.dec.frame;
+
+  // Most recent boundary before the report
+  const int64_t b = last_boundary_k_;
+  const int64_t zf = last_boundary_z_;
+
+  const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
+                                    static_cast<unsigned>(fine_w_));
+  apply_step(cycle, b, r.e_full, f.seq);
+  arrival_ = r.c_f;
+  w_eff_ = regs_.at(reg::kWin);
+  stepped_ = true;
+  step_cv_ = f.corr_valid;
+  lock_count_ = 0;
+  settle_count_ = 0;
+  have_last_e_ = false;
+  misses_ = 0;
+  if (state_ == kLos) state_ = kAcquire;
+  n_ = f.n_active;
+  arm_command(f, cycle);
+
+  // Windows from the next boundary on
+  const unsigned m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
+  window_active_ = false;
+  next_window_k_ = b + m;
+  window_start_ = cycle;
+  char text[160];
+  std::snprintf(text, sizeof(text), "step at cycle %lld: e_full %d, seq %u, A %lld, Zf %lld, ts %u, corr %u",
+                static_cast<long long>(cycle), r.e_full, f.seq, static_cast<long long>(arrival_),
+                static_cast<long long>(zf), p.ts, f.corr);
+  notes_.push_back(text);
+}
+
+void BlockModel::accept(Pending& p, int64_t cycle) {
+  const Frame& f = p.dec.frame;
+  const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(window_.zf),
+                                    static_cast<unsigned>(fine_w_));
+
+  // A new step when CORR_VALID differs in ACQUIRE
+  if (state_ == kAcquire && f.corr_valid != step_cv_) {
+    window_active_ = false;
+    take_step(p, cycle);
+    return;
+  }
+
+  arrival_ = wrap32(static_cast<int64_t>(p.ts) - window_.zf);
+  w_eff_ = regs_.at(reg::kWin);
+
+  // Sequence jump
+  if (f.seq != window_.seq) {
+    raise(kEvSeqJump, cycle);
+    count(4);
+    if (cmd_pending_) {
+      cmd_pending_ = false;
+      raise(kEvCmdDrop, cycle);
+    }
+    unsigned passed = 0;
+    for (int64_t k = window_k_ + 1; k < next_occur_; ++k) {
+      if (k >= base_ && valley(k).boundary) ++passed;
+    }
+    const unsigned local = (f.seq + passed) & 0xFF;
+    seq_now_ = local;
+    unsigned s = local;
+    for (int64_t k = next_occur_; k <= last_index(); ++k) {
+      Valley& v = valley(k);
+      if (v.boundary) s = (s + 1) & 0xFF;
+      v.seq = s;
+    }
+  }
+
+  // Phase count
+  if (state_ == kAcquire) {
+    n_ = f.n_active;
+  } else if (f.n_active != n_ && !(cmd_pending_ && cmd_n_ == f.n_active)) {
+    mismatch_pending_ = true;
+    mismatch_n_ = f.n_active;
+  }
+  arm_command(f, cycle);
+
+  // Servo
+  const int64_t lo = p.report - 2;
+  const int64_t hi = p.report + kReportSlack;
+  if (state_ == kAcquire) {
+    servo_job(lo, hi, p, false, window_.zf);
+    have_last_e_ = true;
+    if (f.corr_valid && std::abs(r.e) < static_cast<int32_t>(regs_.at(reg::kLock) & 0xFFFF)) {
+      ++lock_count_;
+    } else {
+      lock_count_ = 0;
+    }
+    misses_ = 0;
+    const unsigned need = (regs_.at(reg::kLock) >> 16) & 0xF;
+    if (lock_count_ >= need) {
+      state_ = kTrack;
+      locked_ = true;
+      lock_cycle_ = cycle;
+      raise(kEvLock, cycle);
+    }
+    end_window(cycle, f.corr_valid ? 0 : 1);
+    return;
+  }
+  if (f.corr_valid) {
+    servo_job(lo, hi, p, true, window_.zf);
+    state_ = kTrack;
+    misses_ = 0;
+    end_window(cycle, 0);
+    return;
+  }
+  end_window(cycle, 1);
+  no_update(cycle);
+}
+
+void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf) {
+  const Frame& f = p.dec.frame;
+  const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
+                                    static_cast<unsigned>(fine_w_));
+  auto gain = [&](uint32_t addr) {
+    Gain g;
+    g.mant = regs_.at(addr) & 0x3FFFF;
+    g.shift = (regs_.at(addr) >> 24) & 0x3F;
+    return g;
+  };
+  const Gain kp = gain(track ? reg::kKpTrk : reg::kKpAcq);
+  const Gain ki = gain(track ? reg::kKiTrk : reg::kKiAcq);
+  const Gain recip = gain(reg::kRecip);
+  const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
+  servo_update(servo_, r.e, kp, ki, p_nom, regs_.at(reg::kIMax), recip, period_w_);
+  stage(cycle_lo + 1, cycle_hi + kServoMax, servo_.period);
+  phase_err_ = r.e_full;
+
+  Capture c;
+  c.ts = p.ts;
+  c.seq = f.seq;
+  c.corr_valid = f.corr_valid;
+  c.e_full = r.e_full;
+  c.cycle = cycle_lo;
+  c.state = state_;
+  updates_.push_back(c);
+  if (!cap_valid_) {
+    cap_valid_ = true;
+    cap_ = c;
+    raise(kEvCap, cycle_lo);
+  }
+}
+
+void BlockModel::no_update(int64_t cycle) {
+  const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
+  stage(cycle + 1, cycle + kServoMax, held_period(servo_.integ, p_nom, period_w_));
+  if (state_ == kTrack) {
+    state_ = kHoldover;
+    raise(kEvHoldover, cycle);
+  }
+  ++misses_;
+  if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) enter_los(cycle);
+}
+
+void BlockModel::outcome_miss(int64_t cycle) {
+  raise(kEvMiss, cycle);
+  count(0);
+  w_eff_ = std::min<int64_t>(w_eff_ + regs_.at(reg::kWinGrow), (1 << 20) - 1);
+  end_window(cycle, 2);
+  if (state_ == kAcquire) {
+    // A miss in ACQUIRE also drops the proportional term, as in TRACK; the
+    // specification names only TRACK, HOLDOVER and LOS for this
+    const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
+    stage(cycle + 1, cycle + kServoMax, held_period(servo_.integ, p_nom, period_w_));
+    lock_count_ = 0;
+    ++misses_;
+    if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) enter_los(cycle);
+    return;
+  }
+  no_update(cycle);
+}
+
+bool BlockModel::window_waits() const {
+  for (const Pending& p : pending_) {
+    if (p.seen_by_window) return true;
+  }
+  return false;
+}
+
+void BlockModel::end_window(int64_t cycle, int outcome) {
+  if (trace) {
+    std::printf("  model %s window end cycle %lld seq %u outcome %d\n", name.c_str(), static_cast<long long>(cycle),
+                window_.seq, outcome);
+  }
+  for (Pending& p : pending_) p.seen_by_window = false;
+  window_.outcome = outcome;
+  window_.outcome_cycle = cycle;
+  window_.state_after = state_;
+  window_log_.push_back(window_);
+  window_active_ = false;
+  const unsigned m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
+  next_window_k_ = window_k_ + m;
+  window_start_ = cycle;
+}
+
+void BlockModel::enter_los(int64_t cycle) {
+  state_ = kLos;
+  locked_ = false;
+  freq_settled_ = false;
+  stepped_ = false;
+  los_cycle_ = cycle;
+  raise(kEvLos, cycle);
+  window_active_ = false;
+  next_window_k_ = -1;
+  for (unsigned i = 0; i < nph_; ++i) force_off(i, cycle, kLosOff);
+}
+
+void BlockModel::enter_off(int64_t cycle) {
+  state_ = kOff;
+  locked_ = false;
+  freq_settled_ = false;
+  stepped_ = false;
+  window_active_ = false;
+  next_window_k_ = -1;
+  servo_ = {};
+  const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
+  servo_.period = p_nom;
+  stage(cycle, cycle + 4, p_nom);
+  for (unsigned i = 0; i < nph_; ++i) force_off(i, cycle, 4);
+}
+
+void BlockModel::raise(unsigned ev, int64_t cycle) {
+  (void)cycle;
+  events_ |= 1u << ev;
+  event_history_ |= 1u << ev;
+}
+
+void BlockModel::count(unsigned idx) {
+  if (counters_[idx] < 0xFFFF) ++counters_[idx];
+}
+
+bool BlockModel::next_boundary(int64_t after_cycle, unsigned& seq, int64_t& z_int) const {
+  for (int64_t k = base_; k <= last_index(); ++k) {
+    const Valley& v = valley(k);
+    if (v.boundary && cycle_of(v.z_int()) > after_cycle) {
+      seq = v.seq;
+      z_int = v.z_int();
+      return true;
+    }
+  }
+  return false;
+}
+
+// =============================================================================
+// Planner
+// =============================================================================
+
+void BlockModel::arm_command(const Frame& f, int64_t cycle) {
+  (void)cycle;
+  if (!f.cmd_valid) return;
+  if (cmd_pending_ && cmd_n_ == f.cmd_n_new && cmd_seq_ == f.cmd_apply_seq) return;
+  cmd_pending_ = true;
+  cmd_n_ = f.cmd_n_new;
+  cmd_seq_ = f.cmd_apply_seq;
+  const unsigned ahead = (cmd_seq_ - seq_now_) & 0xFF;
+  cmd_late_ = ahead == 0 || ahead >= 128;
+}
+
+void BlockModel::boundary_commands(int64_t k, int64_t cycle) {
+  const unsigned seq = valley(k).seq;
+  if (cmd_pending_ && (cmd_late_ || seq == cmd_seq_)) {
+    raise(kEvCmdApply, cycle);
+    if (cmd_late_) raise(kEvCmdLate, cycle);
+    cmd_pending_ = false;
+    mismatch_pending_ = false;
+    change_n(cmd_n_, k, cycle);
+    return;
+  }
+  if (mismatch_pending_) {
+    mismatch_pending_ = false;
+    raise(kEvCmdLate, cycle);
+    change_n(mismatch_n_, k, cycle);
+  }
+}
+
+void BlockModel::change_n(unsigned n_new, int64_t k, int64_t cycle) {
+  (void)cycle;
+  if (n_new == n_) return;
+  const unsigned n_old = n_;
+  n_ = n_new;
+  auto recip = [](unsigned n) -> int64_t { return n ? round_div(int64_t{1} << 30, n) : 0; };
+  const int64_t lo = std::min(n_old, n_new);
+  const int64_t d = ((64 * std::max<int64_t>(lo - 1, 0) * std::llabs(recip(n_new) - recip(n_old))) >> 30) + 2;
+  respread_until_ = k + d + 70;
+  const int64_t span_from = valley(k).z_int() - (int64_t{2} << (fine_w_ + 9));
+  const int64_t span_to = span_from + (d + 72) * static_cast<int64_t>(valley(k).period >> 24);
+  for (unsigned i = 0; i < nph_; ++i) dont_care_[i].push_back({span_from, span_to});
+}
+
+int64_t BlockModel::target_offset(unsigned phase, int64_t t_ref, unsigned n) const {
+  const unsigned g = (regs_.at(reg::kPhaseCfg) & 0x1F) + phase;
+  if (n == 0 || g >= n) return 0;
+  return round_div(int64_t{g} * t_ref, n);
+}
+
+void BlockModel::compute_offsets(int64_t k_next) {
+  const int64_t t_ref = static_cast<int64_t>(staged_ >> 24);
+  Valley& v = valley(k_next);
+  const Valley& prev = valley(k_next - 1);
+  for (unsigned i = 0; i < nph_; ++i) {
+    const int64_t target = target_offset(i, t_ref, n_);
+    if (respread_until_ >= k_next && !prev.offset.empty()) {
+      const int64_t cur = prev.offset[i];
+      const int64_t step = t_ref >> 6;
+      const int64_t diff = target - cur;
+      v.offset[i] = std::llabs(diff) <= step ? target : cur + (diff > 0 ? step : -step);
+    } else {
+      v.offset[i] = target;
+    }
+  }
+}
+
+// =============================================================================
+// Phases and gate edges
+// =============================================================================
+
+PhaseSetting BlockModel::setting_at(unsigned i, int64_t cycle) const {
+  PhaseSetting s;
+  s.duty = duty_[i].before(cycle);
+  s.sawtooth = (mode_.before(cycle) >> i) & 1u;
+  s.dt_h = dt_h_.before(cycle);
+  s.dt_l = dt_l_.before(cycle);
+  s.min_pulse = min_pulse_.before(cycle);
+  return s;
+}
+
+bool BlockModel::phase_wants_run(unsigned i, int64_t cycle) const {
+  const unsigned g = (regs_.at(reg::kPhaseCfg) & 0x1F) + i;
+  if (g >= n_) return false;
+  if (!gate_en_.before(cycle)) return false;
+  if (!locked_) return false;
+  uint32_t latch = 0;
+  for (const auto& entry : fault_log_) {
+    if (entry.first < cycle) latch = entry.second;
+  }
+  return ((latch >> i) & 1u) == 0;
+}
+
+void BlockModel::commit_phase(unsigned i, int64_t k, int64_t cycle) {
+  PhaseRun& run = phases_[i];
+  run.next_k = k + 1;
+  const Valley& v = valley(k);
+  const Valley& vn = valley(k + 1);
+  const int64_t t0 = v.z_int() + v.offset[i];
+  const int64_t t1 = vn.z_int() + vn.offset[i];
+  phase_valleys_[i].push_back(t0);
+  const bool wants = phase_wants_run(i, cycle) && !v.skipped;
+  const PhaseSetting s = setting_at(i, cycle);
+  std::vector<LegEdge> out;
+
+  // The lock decision is known only to the servo latency, so a start next to it is not checked
+  if (lock_cycle_ >= 0 && cycle >= lock_cycle_ - 2 && cycle <= lock_cycle_ + kReportSlack + kServoMax + 2) {
+    dont_care_[i].push_back({t0 - (int64_t{1} << fine_w_), t1 + (int64_t{3} << fine_w_)});
+  }
+  if (wants && !run.running) {
+    run.mod.start(t0, s, out);
+    run.running = true;
+  } else if (!wants && run.running) {
+    run.running = false;
+    dont_care_[i].push_back({t0 - (int64_t{1} << fine_w_), t0 + (int64_t{3} << fine_w_)});
+    for (unsigned leg = 0; leg < 2; ++leg) {
+      auto& edges = leg_edges_[2 * i + leg];
+      while (!edges.empty() && edges.back().t >= t0) edges.pop_back();
+    }
+    return;
+  }
+  if (!run.running) return;
+  plans_[i].push_back(run.mod.period(t0, t1, static_cast<int64_t>(v.period >> 24), s, out));
+  for (const LegEdge& e : out) leg_edges_[2 * i + e.leg].push_back({e.t, e.leg, e.level});
+}
+
+void BlockModel::force_off(unsigned i, int64_t cycle, int64_t slack) {
+  PhaseRun& run = phases_[i];
+  const int64_t from = cycle << fine_w_;
+  dont_care_[i].push_back({from - (int64_t{1} << fine_w_), (cycle + slack + 2) << fine_w_});
+  for (unsigned leg = 0; leg < 2; ++leg) {
+    auto& edges = leg_edges_[2 * i + leg];
+    while (!edges.empty() && edges.back().t >= from) edges.pop_back();
+  }
+  run.running = false;
+}
+
+std::vector<int64_t> BlockModel::phase_valleys(unsigned phase) const { return phase_valleys_[phase]; }
+
+}  // namespace vp

@@ -1,0 +1,339 @@
+// =============================================================================
+// block_model.h : transaction-level reference model of one module
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "frame_codec.h"
+#include "pulse_model.h"
+#include "servo_ref.h"
+
+namespace vp {
+
+// =============================================================================
+// Constants of the specification
+// =============================================================================
+
+constexpr int64_t kRefLead = 48;
+constexpr int64_t kCommitLead = 32;
+constexpr int64_t kRxHold = 8;
+constexpr int64_t kServoMax = 64;
+constexpr int64_t kReportSlack = 16;
+constexpr int64_t kFaultOff = 6;
+constexpr int64_t kLosOff = 4;
+
+enum SyncState : unsigned { kOff = 0, kAcquire = 1, kTrack = 2, kHoldover = 3, kLos = 4 };
+
+enum Event : unsigned {
+  kEvLock = 0,
+  kEvHoldover = 1,
+  kEvLos = 2,
+  kEvSeqJump = 3,
+  kEvCmdApply = 4,
+  kEvCmdLate = 5,
+  kEvCmdDrop = 6,
+  kEvAxisErr = 7,
+  kEvFault = 8,
+  kEvCrcErr = 9,
+  kEvCodeErr = 10,
+  kEvWinRej = 11,
+  kEvTdcMiss = 12,
+  kEvCap = 13,
+  kEvCalDone = 14,
+  kEvCalFail = 15,
+  kEvIlock = 16,
+  kEvMiss = 17
+};
+
+const char* event_name(unsigned bit);
+const char* state_name(unsigned state);
+
+// Register offsets
+namespace reg {
+constexpr uint32_t kId = 0x000, kCtrl = 0x004, kStatus = 0x008, kCmdStatus = 0x00C;
+constexpr uint32_t kPNomFrac = 0x010, kPNomInt = 0x014, kFrame = 0x018, kWin = 0x01C;
+constexpr uint32_t kWinGrow = 0x020, kGuard = 0x024, kHoldover = 0x028, kLock = 0x02C;
+constexpr uint32_t kKpAcq = 0x030, kKiAcq = 0x034, kKpTrk = 0x038, kKiTrk = 0x03C;
+constexpr uint32_t kIMax = 0x040, kRecip = 0x044, kPhaseCfg = 0x048, kDeadtime = 0x04C;
+constexpr uint32_t kMinPulse = 0x050, kCalCtrl = 0x054, kHopDefault = 0x058, kHopDelay = 0x05C;
+constexpr uint32_t kPhaseErr = 0x080, kPeriodInt = 0x084, kPeriodFrac = 0x088, kInteg = 0x08C;
+constexpr uint32_t kFreqEst = 0x090, kArrival = 0x094, kPhaseStatus = 0x098, kFault = 0x09C;
+constexpr uint32_t kMissCnt = 0x0A0, kCrcCnt = 0x0A4, kCodeCnt = 0x0A8, kWinRejCnt = 0x0AC;
+constexpr uint32_t kSeqJumpCnt = 0x0B0, kTdcMissCnt = 0x0B4;
+constexpr uint32_t kCapTs = 0x0C0, kCapSeq = 0x0C4, kCapErr = 0x0C8;
+constexpr uint32_t kEvent = 0x0E0, kEventEn = 0x0E4;
+}  // namespace reg
+
+// =============================================================================
+// Model inputs and outputs
+// =============================================================================
+
+struct RxFrame {
+  int64_t lead_cycle = 0;  // cycle of the leading edge, coarse count
+  int tdc_code = 0;        // -1 when the TDC report is missing
+  std::shared_ptr<const std::vector<uint8_t>> chips;
+  bool complete = true;  // false while a module upstream is still sending it
+  bool partial = false;
+};
+
+struct Capture {
+  uint32_t ts = 0;
+  unsigned seq = 0;
+  bool corr_valid = false;
+  int32_t e_full = 0;
+  int64_t cycle = 0;
+  unsigned state = 0;
+};
+
+struct WindowRecord {
+  unsigned seq = 0;
+  int64_t zf = 0, pred = 0, lo = 0, hi = 0, w_eff = 0;
+  int64_t rx_rise = 0;
+  int64_t outcome_cycle = 0;
+  int outcome = -1;  // 0 update, 1 no update, 2 miss
+  unsigned state_after = 0;
+};
+
+struct ValleyRecord {
+  int64_t index = 0;
+  int64_t z_int = 0;
+  uint64_t period = 0;
+  unsigned seq = 0;
+  bool boundary = false;
+  bool skipped = false;
+};
+
+class BlockModel {
+ public:
+  BlockModel(unsigned nph, unsigned fine_w);
+  bool trace = false;
+  std::string name;
+
+  // Inputs, stamped with the cycle in which they complete
+  void reset();
+  void apb_write(int64_t cycle, uint32_t addr, uint32_t data, unsigned strb);
+  void axis_beat(int64_t cycle, unsigned index, unsigned duty);
+  void frame(const RxFrame& rx);
+  void fault_input(int64_t cycle, unsigned phase, bool level);
+  void advance(int64_t cycle);
+
+  // Predicted register value; mask marks the bits the model is sure of
+  bool expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) const;
+
+  // Observations
+  unsigned state() const { return state_; }
+  bool locked() const { return locked_; }
+  bool stepped() const { return stepped_; }
+  unsigned n_active() const { return n_; }
+  unsigned local_seq() const { return seq_now_; }
+  uint32_t events() const { return events_; }
+  uint32_t event_history() const { return event_history_; }
+  const std::vector<Capture>& updates() const { return updates_; }
+  const std::vector<WindowRecord>& windows() const { return window_log_; }
+  const std::vector<ValleyRecord>& valleys() const { return valley_log_; }
+  const std::vector<std::string>& notes() const { return notes_; }
+  unsigned ambiguities() const { return ambiguities_; }
+  int64_t lock_cycle() const { return lock_cycle_; }
+  int64_t los_cycle() const { return los_cycle_; }
+  int64_t period_fine_int() const { return static_cast<int64_t>(staged_ >> 24); }
+  int64_t integ() const { return servo_.integ; }
+  int32_t freq_est() const { return servo_.freq_est; }
+  int32_t arrival() const { return static_cast<int32_t>(arrival_); }
+  int64_t w_eff() const { return w_eff_; }
+  uint64_t period_in_force() const { return period_in_force_; }
+  int64_t fine_w() const { return fine_w_; }
+  unsigned nph() const { return nph_; }
+
+  // Predicted gate edges per leg (fine time) and spans not to be checked
+  const std::vector<std::vector<LegEdge>>& leg_edges() const { return leg_edges_; }
+  struct Span {
+    int64_t from = 0, to = 0;
+  };
+  const std::vector<std::vector<Span>>& dont_care() const { return dont_care_; }
+  const std::vector<std::vector<PeriodPlan>>& plans() const { return plans_; }
+  std::vector<int64_t> phase_valleys(unsigned phase) const;
+
+  // Window currently in progress, if any
+  bool window_open() const { return window_active_; }
+  const WindowRecord& current_window() const { return window_; }
+
+  // Next boundary valley whose Z is known: seq and fine time
+  bool next_boundary(int64_t after_cycle, unsigned& seq, int64_t& z_int) const;
+
+  // Cycle of a fine time
+  int64_t cycle_of(int64_t fine) const { return fine >> fine_w_; }
+
+ private:
+  struct Valley {
+    int64_t zq = 0;  // fine steps with 24 fraction bits
+    uint64_t period = 0;
+    bool committed = false;
+    bool occurred = false;
+    bool skipped = false;
+    bool boundary = false;
+    unsigned pidx = 0;
+    unsigned seq = 0;
+    std::vector<int64_t> offset;
+    int64_t z_int() const { return zq >> 24; }
+  };
+
+  struct Staged {
+    int64_t lo = 0, hi = 0;
+    uint64_t period = 0;
+  };
+
+  struct Pending {
+    RxFrame rx;
+    bool decoded = false;
+    Decoded dec;
+    uint32_t ts = 0;
+    int64_t report = 0;
+    bool seen_by_window = false;
+  };
+
+  template <typename T>
+  struct Logged {
+    std::vector<std::pair<int64_t, T>> log;
+    T before(int64_t cycle) const;  // last value written before cycle
+    void set(int64_t cycle, T value) { log.push_back({cycle, value}); }
+  };
+
+  struct PhaseRun {
+    PhaseModulator mod;
+    bool running = false;
+    int64_t next_k = -1;
+    int64_t last_force = 0;
+    explicit PhaseRun(unsigned fine_w) : mod(fine_w) {}
+  };
+
+  // Register helpers
+  uint32_t reg_mask(uint32_t addr) const;
+  void write_field(int64_t cycle, uint32_t addr, uint32_t value);
+
+  // Time base
+  Valley& valley(int64_t k) { return valleys_[static_cast<size_t>(k - base_)]; }
+  const Valley& valley(int64_t k) const { return valleys_[static_cast<size_t>(k - base_)]; }
+  int64_t last_index() const { return base_ + static_cast<int64_t>(valleys_.size()) - 1; }
+  void commit_ref(int64_t k, int64_t cycle);
+  void occur_valley(int64_t k, int64_t cycle);
+  void stage(int64_t lo, int64_t hi, uint64_t period);
+  void apply_step(int64_t cycle, int64_t boundary_k, int32_t e_full, unsigned seq);
+  void renumber(int64_t from_k, unsigned seq_at_boundary);
+
+  // Window and state
+  void maybe_start_window(int64_t cycle);
+  void report(Pending& p, int64_t cycle);
+  void take_step(Pending& p, int64_t cycle);
+  void accept(Pending& p, int64_t cycle);
+  void outcome_miss(int64_t cycle);
+  void end_window(int64_t cycle, int outcome);
+  bool window_waits() const;
+  void no_update(int64_t cycle);
+  void enter_los(int64_t cycle);
+  void enter_off(int64_t cycle);
+  void raise(unsigned ev, int64_t cycle);
+  void count(unsigned idx);
+  void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf);
+
+  // Planner and phases
+  void arm_command(const Frame& f, int64_t cycle);
+  void boundary_commands(int64_t k, int64_t cycle);
+  void change_n(unsigned n_new, int64_t k, int64_t cycle);
+  int64_t target_offset(unsigned phase, int64_t t_ref, unsigned n) const;
+  void compute_offsets(int64_t k_next);
+  void commit_phase(unsigned i, int64_t k, int64_t cycle);
+  void force_off(unsigned i, int64_t cycle, int64_t slack);
+  bool phase_wants_run(unsigned i, int64_t cycle) const;
+  PhaseSetting setting_at(unsigned i, int64_t cycle) const;
+
+  unsigned nph_;
+  int64_t fine_w_;
+  unsigned period_w_;
+
+  // Registers
+  std::map<uint32_t, uint32_t> regs_;
+  uint32_t p_nom_frac_staged_ = 0;
+  Logged<unsigned> gate_en_;
+  Logged<unsigned> mode_;
+  Logged<int64_t> dt_h_, dt_l_, min_pulse_;
+  std::vector<Logged<unsigned>> duty_;
+  uint32_t events_ = 0;
+  uint32_t event_history_ = 0;
+  uint32_t counters_[6] = {0, 0, 0, 0, 0, 0};
+  bool cap_valid_ = false;
+  Capture cap_;
+  uint32_t fault_latch_ = 0;
+  uint32_t fault_in_ = 0;
+  std::vector<std::pair<int64_t, uint32_t>> fault_log_;
+
+  // Time base
+  std::deque<Valley> valleys_;
+  int64_t base_ = 0;
+  int64_t next_commit_ = 0;
+  int64_t next_occur_ = 0;
+  uint64_t staged_ = 0;
+  uint64_t period_in_force_ = 0;
+  std::vector<Staged> pending_stage_;
+  unsigned seq_now_ = 0;
+  unsigned pidx_now_ = 0;
+  int64_t last_boundary_k_ = 0;
+  int64_t last_boundary_z_ = 0;
+  int64_t now_ = -1;
+
+  // Sync state
+  unsigned state_ = kOff;
+  bool locked_ = false;
+  bool stepped_ = false;
+  bool step_cv_ = false;
+  bool freq_settled_ = false;
+  unsigned lock_count_ = 0;
+  unsigned settle_count_ = 0;
+  bool have_last_e_ = false;
+  int32_t last_e_ = 0;
+  unsigned misses_ = 0;
+  int64_t w_eff_ = 0;
+  int64_t arrival_ = 0;
+  int32_t phase_err_ = 0;
+  ServoState servo_;
+  int64_t lock_cycle_ = -1;
+  int64_t los_cycle_ = -1;
+
+  // Windows
+  bool window_active_ = false;
+  WindowRecord window_;
+  int64_t window_k_ = -1;
+  int64_t next_window_k_ = -1;
+  int64_t window_start_ = 0;
+  std::vector<WindowRecord> window_log_;
+  std::vector<Pending> pending_;
+
+  // Planner
+  unsigned n_ = 0;
+  bool cmd_pending_ = false;
+  unsigned cmd_n_ = 0;
+  unsigned cmd_seq_ = 0;
+  bool cmd_late_ = false;
+  bool mismatch_pending_ = false;
+  unsigned mismatch_n_ = 0;
+  int64_t respread_until_ = -1;
+
+  // Phases
+  std::vector<PhaseRun> phases_;
+  std::vector<std::vector<LegEdge>> leg_edges_;
+  std::vector<std::vector<Span>> dont_care_;
+  std::vector<std::vector<PeriodPlan>> plans_;
+  std::vector<std::vector<int64_t>> phase_valleys_;
+
+  std::vector<Capture> updates_;
+  std::vector<ValleyRecord> valley_log_;
+  std::vector<std::string> notes_;
+  unsigned ambiguities_ = 0;
+};
+
+}  // namespace vp

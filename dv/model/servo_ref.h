@@ -1,0 +1,48 @@
+// =============================================================================
+// servo_ref.h : bit-exact servo arithmetic of the specification
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+
+namespace vp {
+
+struct Gain {
+  uint32_t mant = 0;
+  unsigned shift = 0;
+};
+
+struct ServoState {
+  int64_t integ = 0;     // I, P units
+  uint64_t period = 0;   // staged period word
+  int32_t freq_est = 0;  // y, LSB 2^-28
+};
+
+struct ServoResult {
+  int64_t c_f = 0;
+  int32_t e_full = 0;
+  int32_t e = 0;
+};
+
+// Helpers
+int64_t floor_shift(int64_t value, unsigned shift);
+int64_t saturate(int64_t value, unsigned bits);
+int64_t clamp(int64_t value, int64_t lo, int64_t hi);
+
+// Steps 1 and 2: correction to local fine steps
+int64_t corr_to_fine(uint32_t corr, int32_t freq_est, unsigned fine_w);
+
+// Steps 3 and 4 from a timestamp and a boundary fine time
+ServoResult phase_error(uint32_t ts, uint32_t corr, int32_t freq_est, uint32_t zf, unsigned fine_w);
+
+// Gain product, steps 5 and 7
+int64_t gain_term(const Gain& gain, int32_t e);
+
+// Steps 5 to 9
+void servo_update(ServoState& state, int32_t e, const Gain& kp, const Gain& ki, uint64_t p_nom,
+                  uint32_t i_max, const Gain& recip, unsigned period_w);
+
+// Holdover word
+uint64_t held_period(int64_t integ, uint64_t p_nom, unsigned period_w);
+
+}  // namespace vp
