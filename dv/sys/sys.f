@@ -1,0 +1,17 @@
+-F ../../rtl/vp_top.f
+-CFLAGS -std=c++17
+sys.vlt
+harness.cpp
+testbench.cpp
+main.cpp
+tests_self.cpp
+tests_lock.cpp
+tests_frames.cpp
+tests_output.cpp
+tests_chain.cpp
+../model/frame_codec.cpp
+../model/servo_ref.cpp
+../model/pulse_model.cpp
+../model/block_model.cpp
+../model/loop_model.cpp
+--top-module vp_top

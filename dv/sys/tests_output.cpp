@@ -1,0 +1,379 @@
+// =============================================================================
+// tests_output.cpp : duty stream, pulses, protection and reset
+// =============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+
+#include "testbench.h"
+
+namespace vp {
+
+namespace {
+
+// All local phases active, random carrier modes
+void all_phases(Bench& b, bool random_modes) {
+  b.create();
+  b.master->n_active = b.dut->nph;
+  b.start();
+  b.hook();
+  if (random_modes) b.env.write(*b.dut, reg::kPhaseCfg, static_cast<uint32_t>(b.env.rng() & 0xFF) << 8);
+  b.enable();
+  CHECK(b.wait_lock(300) > 0, "no lock");
+  b.run_frames(2);
+}
+
+bool forced_off(const Dut& d, unsigned phase) {
+  for (unsigned s = 0; s < 2; ++s) {
+    const unsigned l = 2 * phase + s;
+    if (!((d.strobe >> l) & 1u) || ((d.level >> l) & 1u) || d.fine[l] != 0) return false;
+  }
+  return true;
+}
+
+void random_settings(Bench& b, bool extremes, bool modes) {
+  Env& env = b.env;
+  Dut& d = *b.dut;
+  const int64_t one = 1 << d.fine_w;
+  const int64_t t = 480 * one;
+  int64_t dt_h = 0, dt_l = 0, minp = 0;
+  do {
+    dt_h = static_cast<int64_t>(env.rng() % (40 * one));
+    dt_l = static_cast<int64_t>(env.rng() % (40 * one));
+    minp = static_cast<int64_t>(env.rng() % (30 * one));
+  } while (std::max(dt_h, one) + std::max(dt_l, one) + 2 * std::max(minp, 2 * one) >= t / 2);
+
+  env.write(d, reg::kDeadtime, static_cast<uint32_t>(dt_h | (dt_l << 16)));
+  env.write(d, reg::kMinPulse, static_cast<uint32_t>(minp));
+  if (modes) env.write(d, reg::kPhaseCfg, static_cast<uint32_t>(env.rng() & 0xFF) << 8);
+  for (unsigned i = 0; i < d.nph; ++i) {
+    unsigned duty = static_cast<unsigned>(env.rng() & 0xFFFF);
+    if (extremes) {
+      const unsigned pick = env.rng() % 5;
+      duty = pick == 0 ? 0 : pick == 1 ? 0xFFFF : pick == 2 ? static_cast<unsigned>(env.rng() % 1200) : duty;
+    }
+    d.beat(i, duty);
+  }
+}
+
+// =============================================================================
+// One beat per cycle, out-of-range index
+// =============================================================================
+
+void axis(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  all_phases(b, true);
+  Dut& d = *b.dut;
+
+  const int64_t from = b.fine_now();
+  const unsigned beats = 3000;
+  for (unsigned n = 0; n < beats; ++n) {
+    d.beat(static_cast<unsigned>(env.rng() % d.nph), 0x3000 + static_cast<unsigned>(env.rng() % 0x9000));
+  }
+  const int64_t e0 = d.edge_index();
+  env.run_until([&] { return d.beats_waiting() == 0; }, 1000 * kUs);
+  const int64_t cycles = d.edge_index() - e0;
+  report.figure("axis_cycles_per_beat", static_cast<double>(cycles) / beats, "cycles");
+  CHECK(cycles <= beats + 2, "%u beats took %lld cycles", beats, static_cast<long long>(cycles));
+
+  // Out-of-range indexes
+  env.write(d, reg::kEvent, 0x3FFFF);
+  d.beat(d.nph, 0x1234);
+  d.beat(0xFF, 0x1234);
+  env.run_cycles(d, 8);
+  const uint32_t ev = env.read(d, reg::kEvent);
+  CHECK(ev & (1u << kEvAxisErr), "AXIS_ERR not raised (EVENT 0x%05x)", ev);
+  env.run_cycles(d, 4 * 480);
+  unsigned compared = 0;
+  const unsigned bad = b.check_pulses(from, b.fine_now() - (600 << d.fine_w), &compared);
+  report.figure("axis_edges_compared", compared, "edges");
+  CHECK(bad == 0, "%u edge mismatches", bad);
+}
+
+// =============================================================================
+// Every edge against the model with random settings
+// =============================================================================
+
+void pulses(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  all_phases(b, true);
+  Dut& d = *b.dut;
+  const int64_t from = (d.model->lock_cycle() + 3 * 480) << d.fine_w;
+  for (unsigned round = 0; round < 12; ++round) {
+    random_settings(b, false, round % 3 == 2);
+    env.run_cycles(d, 480 * (2 + env.rng() % 4) + env.rng() % 480);
+  }
+  env.run_cycles(d, 4 * 480);
+  unsigned compared = 0;
+  const unsigned bad = b.check_pulses(from, b.fine_now() - (600 << d.fine_w), &compared);
+  report.figure("pulse_edges_compared", compared, "edges");
+  report.figure("pulse_edge_mismatches", bad, "edges");
+  unsigned plans[3] = {0, 0, 0};
+  for (const auto& p : d.model->plans()) {
+    for (const auto& x : p) ++plans[x.clamp];
+  }
+  report.info("periods: %u normal, %u clamped to 0 %%, %u clamped to 100 %%", plans[0], plans[1], plans[2]);
+  CHECK(compared > 200, "only %u edges compared", compared);
+}
+
+// =============================================================================
+// Complementary legs never on together, dead times never short
+// =============================================================================
+
+void no_overlap(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  all_phases(b, true);
+  Dut& d = *b.dut;
+  const int64_t from = env.now_fs();
+  double worst_h = 1e30, worst_l = 1e30;
+  unsigned bad = 0;
+  for (unsigned round = 0; round < 16; ++round) {
+    random_settings(b, true, round % 3 == 2);
+    const uint32_t dt = env.read(d, reg::kDeadtime);
+    const double one = static_cast<double>(1 << d.fine_w);
+    const double dt_h = std::max<double>(dt & 0xFFFF, one) * d.fine_fs();
+    const double dt_l = std::max<double>(dt >> 16, one) * d.fine_fs();
+    const int64_t t0 = env.now_fs() + static_cast<int64_t>(2 * b.period_fs());
+    env.run_cycles(d, 480 * (3 + env.rng() % 3));
+    double h = 0, l = 0;
+    bad += b.check_overlap(t0, env.now_fs(), &h, &l);
+    if (h < dt_h - 1) {
+      ++bad;
+      report.fail("high side on %.1f ps after the low side went off, dead time %.1f ps", h / 1e3, dt_h / 1e3);
+    }
+    if (l < dt_l - 1) {
+      ++bad;
+      report.fail("low side on %.1f ps after the high side went off, dead time %.1f ps", l / 1e3, dt_l / 1e3);
+    }
+    worst_h = std::min(worst_h, h - dt_h);
+    worst_l = std::min(worst_l, l - dt_l);
+  }
+  bad += b.check_overlap(from, env.now_fs());
+  report.figure("dead_h_margin_min", worst_h / 1e3, "ps");
+  report.figure("dead_l_margin_min", worst_l / 1e3, "ps");
+  CHECK(bad == 0, "%u overlap or dead-time violations", bad);
+}
+
+// =============================================================================
+// Fault forces the phase off and it restarts after the clear
+// =============================================================================
+
+void fault(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  all_phases(b, false);
+  Dut& d = *b.dut;
+  const unsigned phase = static_cast<unsigned>(env.rng() % d.nph);
+
+  // Fault input high for 3 us from a random instant
+  const int64_t rise = env.now_fs() + kUs / 2 + static_cast<int64_t>(env.rng() % kUs);
+  d.fault(rise, phase, true);
+  d.fault(rise + 3 * kUs, phase, false);
+  int64_t rise_cycle = -1, forced_from = -1, late = 0;
+  bool checking = true;
+  d.per_cycle.push_back([&](Dut& x) {
+    const int64_t c = x.coarse() + 1;
+    if (rise_cycle < 0 && x.edge_fs(x.edge_index() + 1) > rise) rise_cycle = c;
+    if (rise_cycle < 0 || !checking) return;
+    if (forced_off(x, phase)) {
+      if (forced_from < 0) forced_from = c;
+    } else {
+      forced_from = -1;
+      if (c >= rise_cycle + kFaultOff) ++late;
+    }
+  });
+  env.run_fs(rise - env.now_fs() + kUs);
+  const uint32_t latch = env.read(d, reg::kFault);
+  env.write(d, reg::kFault, 1u << phase);
+  const uint32_t latch_held = env.read(d, reg::kFault);
+  const uint32_t ev = env.read(d, reg::kEvent);
+  const uint32_t fin = (env.read(d, reg::kPhaseStatus) >> 16) & 0xFF;
+  env.run_fs(rise + 3 * kUs + 20 * kNs - env.now_fs());
+  checking = false;
+  const int64_t clear_fine = b.fine_now();
+  env.write(d, reg::kFault, 1u << phase);
+  const uint32_t latch_clear = env.read(d, reg::kFault);
+  env.run_cycles(d, 5 * 480);
+
+  report.figure("fault_off_cycles", static_cast<double>(forced_from - rise_cycle), "cycles");
+  CHECK(late == 0, "phase %u not forced off from cycle n + %lld (%lld late cycles)", phase,
+        static_cast<long long>(kFaultOff), static_cast<long long>(late));
+  CHECK(forced_from >= 0 && forced_from <= rise_cycle + kFaultOff, "forced off from cycle n + %lld",
+        static_cast<long long>(forced_from - rise_cycle));
+  CHECK((latch >> phase) & 1u, "fault latch not set (FAULT 0x%x)", latch);
+  CHECK((latch_held >> phase) & 1u, "latch cleared while the input is high (FAULT 0x%x)", latch_held);
+  CHECK(ev & (1u << kEvFault), "FAULT event not raised");
+  CHECK((fin >> phase) & 1u, "FAULT_IN does not show the input");
+  CHECK(!((latch_clear >> phase) & 1u), "latch not cleared after the input fell (FAULT 0x%x)", latch_clear);
+
+  // Restart at the first valley after the clear
+  unsigned compared = 0;
+  const unsigned bad = b.check_pulses(clear_fine, b.fine_now() - (600 << d.fine_w), &compared);
+  bool restarted = false;
+  for (const GateEdge& g : d.legs[2 * phase + 1]) restarted = restarted || (g.fine_t > clear_fine && g.level);
+  CHECK(restarted, "phase %u does not restart after the clear", phase);
+  CHECK(bad == 0, "%u edge mismatches around the restart", bad);
+  report.figure("fault_restart_edges_compared", compared, "edges");
+}
+
+// =============================================================================
+// Loss of signal forces the gates off, then reacquisition
+// =============================================================================
+
+void los(Env& env) {
+  Scenario s;
+  s.holdover_limit = 4;
+  Bench b(env, s);
+  bool stop = false;
+  b.create();
+  b.master->n_active = b.dut->nph;
+  b.start();
+  b.hook([&](unsigned, FramePlan& p) {
+    if (stop) p.send = false;
+  });
+  b.enable();
+  CHECK(b.wait_lock(300) > 0, "no lock");
+  b.run_frames(3);
+  Dut& d = *b.dut;
+
+  stop = true;
+  int64_t all_forced_from = -1;
+  d.per_cycle.push_back([&](Dut& x) {
+    bool all = true;
+    for (unsigned i = 0; i < x.nph; ++i) all = all && forced_off(x, i);
+    if (!all) all_forced_from = -1;
+    else if (all_forced_from < 0) all_forced_from = x.coarse() + 1;
+  });
+  env.run_until([&] { return d.model->state() == kLos; }, static_cast<int64_t>(8 * s.m * b.period_fs()));
+  env.run_cycles(d, 300);
+  const uint32_t st = b.status();
+  const uint32_t ev = env.read(d, reg::kEvent);
+  const int64_t hold_end = d.model->los_cycle();
+  report.figure("los_off_cycles", static_cast<double>(all_forced_from - hold_end), "cycles");
+  CHECK((st & 7) == kLos, "state %s, expected LOS", state_name(st & 7));
+  CHECK(!(st & 8), "LOCKED still set in LOS");
+  CHECK(ev & (1u << kEvLos), "LOS event not raised");
+  CHECK(all_forced_from >= 0 && all_forced_from <= hold_end + kLosOff,
+        "gates forced off from cycle %lld, hold ended in cycle %lld (limit +%lld)",
+        static_cast<long long>(all_forced_from), static_cast<long long>(hold_end), static_cast<long long>(kLosOff));
+  d.per_cycle.clear();
+
+  // Frames return
+  stop = false;
+  const double relock = b.wait_lock(400);
+  report.figure("relock_periods", relock, "periods");
+  CHECK(relock > 0, "no lock after LOS");
+  b.run_frames(2);
+  unsigned compared = 0;
+  const unsigned bad = b.check_pulses((d.model->lock_cycle() + 2 * 480) << d.fine_w, b.fine_now() - (600 << d.fine_w), &compared);
+  CHECK(compared > 0, "no gate edges after the new lock");
+  CHECK(bad == 0, "%u gate edges differ from the model after the new lock", bad);
+}
+
+// =============================================================================
+// Reset in mid-traffic
+// =============================================================================
+
+void reset_mid(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  all_phases(b, true);
+  Dut& d = *b.dut;
+
+  // Traffic, then reset between clock edges
+  for (unsigned n = 0; n < 400; ++n) d.beat(static_cast<unsigned>(env.rng() % d.nph), static_cast<unsigned>(env.rng() & 0xFFFF));
+  d.apb(false, reg::kStatus);
+  env.run_cycles(d, 50 + env.rng() % 300);
+  const unsigned errors_before = d.reset_value_errors;
+  d.assert_reset();
+  env.run_cycles(d, 7);
+
+  // An APB access and a beat wait across the release
+  d.drop_beats();
+  int64_t beat_cycle = -1;
+  d.beat(1 % d.nph, 0x4321);
+  d.per_cycle.push_back([&](Dut& x) {
+    if (beat_cycle < 0 && x.beats_waiting() == 0) beat_cycle = x.coarse() + 1;
+  });
+  auto op = d.apb(false, reg::kFrame);
+  env.run_cycles(d, 3);
+  d.release_reset();
+  env.run_until([&] { return op->done && beat_cycle >= 0; }, 10 * kUs);
+  d.per_cycle.clear();
+  CHECK(d.reset_value_errors == errors_before, "%u cycles with wrong outputs in reset",
+        d.reset_value_errors - errors_before);
+  CHECK(op->cycle == 1, "APB access waiting at release completes in cycle %lld, expected 1",
+        static_cast<long long>(op->cycle));
+  CHECK(op->rdata == 16 && !op->slverr, "FRAME reads %u after reset", op->rdata);
+  CHECK(beat_cycle == 1, "beat waiting at release accepted in cycle %lld, expected 1",
+        static_cast<long long>(beat_cycle));
+
+  // Every register at its reset value
+  static const uint32_t rw[] = {reg::kCtrl,  reg::kFrame,    reg::kWin,      reg::kWinGrow, reg::kGuard,
+                                reg::kHoldover, reg::kLock,  reg::kKpAcq,    reg::kKiAcq,   reg::kKpTrk,
+                                reg::kKiTrk, reg::kIMax,     reg::kRecip,    reg::kPhaseCfg, reg::kDeadtime,
+                                reg::kMinPulse, reg::kCalCtrl, reg::kHopDefault, reg::kEventEn, reg::kPNomInt};
+  for (uint32_t a : rw) {
+    uint32_t want = 0, mask = 0;
+    d.model->expected_read(a, want, mask);
+    const uint32_t got = env.read(d, a);
+    CHECK(((got ^ want) & mask) == 0, "register 0x%03x reads 0x%08x after reset, expected 0x%08x", a, got, want);
+  }
+  env.check_registers(d, "after reset");
+  CHECK(((b.status()) & 7) == kOff, "state not OFF after reset");
+
+  // Relock
+  b.program();
+  b.enable();
+  const double relock = b.wait_lock(300);
+  report.figure("relock_periods", relock, "periods");
+  CHECK(relock > 0 && relock < 200, "relock after %.1f periods", relock);
+  b.run_frames(3);
+}
+
+// =============================================================================
+// Reset while a leg is on
+// =============================================================================
+
+void reset_leg_on(Env& env) {
+  Scenario s;
+  s.duty = 0xA000;
+  Bench b(env, s);
+  all_phases(b, false);
+  Dut& d = *b.dut;
+  env.run_until([&] { return d.leg_on[0] && !d.in_reset(); }, static_cast<int64_t>(4 * b.period_fs()));
+  CHECK(d.leg_on[0], "high side of phase 0 never on");
+  env.run_cycles(d, 1 + env.rng() % 3);
+  const bool on_before = d.leg_on[0];
+  const int64_t edge = d.edge_index();
+  d.assert_reset();
+  env.run_cycles(d, 1);
+  bool any_on = false;
+  for (unsigned l = 0; l < d.nleg; ++l) any_on = any_on || d.leg_on[l];
+  CHECK(on_before, "leg went off before the reset");
+  CHECK(!any_on, "a cell is still on after the first clock edge in reset");
+  bool off_at_edge = false;
+  for (const GateEdge& g : d.legs[0]) off_at_edge = off_at_edge || (g.edge == edge && !g.level);
+  CHECK(off_at_edge || !on_before, "high side not switched off at the first edge after reset assertion");
+  env.run_cycles(d, 5);
+  d.release_reset();
+  env.run_cycles(d, 480 * 3);
+  for (unsigned l = 0; l < d.nleg; ++l) CHECK(!d.leg_on[l], "leg %u on after reset before lock", l);
+  report.figure("reset_leg_off_edges", off_at_edge ? 1 : 0, "");
+}
+
+Register r1("axis", axis);
+Register r2("pulses", pulses);
+Register r3("no_overlap", no_overlap);
+Register r4("fault", fault);
+Register r5("los", los);
+Register r6("reset_mid", reset_mid);
+Register r7("reset_leg_on", reset_leg_on);
+
+}  // namespace
+
+}  // namespace vp

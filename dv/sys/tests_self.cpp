@@ -1,0 +1,277 @@
+// =============================================================================
+// tests_self.cpp : harness and model checked on themselves
+// =============================================================================
+#include <algorithm>
+#include <cmath>
+
+#include "../model/loop_model.h"
+#include "testbench.h"
+
+namespace vp {
+
+namespace {
+
+// =============================================================================
+// CRC, encoder and decoder
+// =============================================================================
+
+void selftest_codec(Env& env) {
+  const uint8_t check[] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
+  const uint16_t crc = crc16_bytes(check, sizeof(check));
+  CHECK(crc == 0x29B1, "CRC check value 0x%04x, expected 0x29B1", crc);
+
+  // Frame lengths
+  Frame f;
+  CHECK(encode_bits(f).size() == kSyncBits, "SYNC length %zu", encode_bits(f).size());
+  f.type = kCalReq;
+  CHECK(encode_bits(f).size() == kCalReqBits, "CAL_REQ length %zu", encode_bits(f).size());
+  f.type = kCalResp;
+  CHECK(encode_bits(f).size() == kCalRespBits, "CAL_RESP length %zu", encode_bits(f).size());
+
+  // Round trip and error classes
+  unsigned cases = 0;
+  for (unsigned n = 0; n < 2000; ++n) {
+    Frame s;
+    s.type = kSync;
+    s.corr_valid = env.rng() & 1;
+    s.seq = env.rng() & 0xFF;
+    s.n_active = 1 + env.rng() % 32;
+    s.cmd_valid = env.rng() & 1;
+    s.cmd_n_new = 1 + env.rng() % 32;
+    s.cmd_apply_seq = env.rng() & 0xFF;
+    s.corr = env.rng() & 0xFFFFFF;
+    auto chips = manchester(encode_bits(s));
+    CHECK(chips[0] == 1, "frame does not open with a high chip");
+    Decoded d = decode_chips(chips, true, false);
+    CHECK(d.cls == kRxOk && d.frame.seq == s.seq && d.frame.corr == s.corr && d.frame.n_active == s.n_active,
+          "round trip of frame %u", n);
+
+    // One chip flipped: code violation
+    auto one = chips;
+    const unsigned bit = 8 + env.rng() % 70;
+    one[2 * bit + (env.rng() & 1)] ^= 1;
+    CHECK(decode_chips(one, true, false).cls == kRxCodeErr, "single chip error not a code violation");
+
+    // Both chips of a payload bit: CRC error
+    auto two = chips;
+    const unsigned pbit = 38 + env.rng() % 24;
+    two[2 * pbit] ^= 1;
+    two[2 * pbit + 1] ^= 1;
+    const Decoded dd = decode_chips(two, true, false);
+    CHECK(dd.cls == kRxCrcErr, "bit error in the correction not a CRC error (class %u)", dd.cls);
+
+    // Missing TDC report has precedence
+    CHECK(decode_chips(one, false, false).cls == kRxTdcMiss, "TDC miss precedence");
+
+    // Truncation
+    auto cut = chips;
+    cut.resize(2 * (10 + env.rng() % 60));
+    CHECK(decode_chips(cut, true, false).cls == kRxCodeErr, "truncated frame not a code violation");
+    cases += 5;
+  }
+
+  // Malformed frames
+  Frame bad;
+  bad.n_active = 0;
+  CHECK(decode_chips(manchester(encode_bits(bad)), true, false).cls == kRxCodeErr, "active count 0");
+  bad.n_active = 33;
+  CHECK(decode_chips(manchester(encode_bits(bad)), true, false).cls == kRxCodeErr, "active count 33");
+  bad.n_active = 4;
+  bad.cmd_valid = true;
+  bad.cmd_n_new = 0;
+  CHECK(decode_chips(manchester(encode_bits(bad)), true, false).cls == kRxCodeErr, "command N 0");
+  bad.cmd_n_new = 4;
+  bad.preamble = 0x9;
+  CHECK(decode_chips(manchester(encode_bits(bad)), true, false).cls == kRxCodeErr, "preamble 1001");
+  bad.preamble = 0xB;
+  bad.type = kReserved;
+  CHECK(decode_chips(manchester(encode_bits(bad)), true, false).cls == kRxCodeErr, "type 3");
+  report.figure("codec_cases", cases + 5, "cases");
+}
+
+// =============================================================================
+// Master and link decoded by an edge-interval receiver
+// =============================================================================
+
+void selftest_link(Env& env) {
+  unsigned frames = 0;
+  double worst_lead = 0;
+  for (double rx_ppm : {-200.0, 0.0, 200.0}) {
+    Master master(rx_ppm > 0 ? -0.0 : 0.0, 480, 8, 5000000);
+    MasterLink link(master, 17.3e6, 200e3, env.rng());
+    link.hook = [&](unsigned j, FramePlan& p) {
+      p.frame.corr = (j * 7919u) & 0xFFFFFF;
+      p.frame.cmd_valid = j & 1;
+      p.frame.cmd_n_new = 1 + j % 32;
+      p.frame.cmd_apply_seq = j & 0xFF;
+    };
+    const double rx_chip = kChipCycles * kNominalCycleFs / (1.0 + rx_ppm * 1e-6);
+    link.generate_until(static_cast<int64_t>(master.frame_zero_fs(12)));
+    for (const LinkFrame& lf : link.line.frames) {
+      // Chip counts from the intervals between transitions, measured on the receiver's clock
+      std::vector<uint8_t> chips;
+      const Transition* prev = nullptr;
+      for (const Transition& tr : link.line.transitions) {
+        if (tr.frame != static_cast<int>(&lf - &link.line.frames[0])) continue;
+        if (prev) {
+          const double chips_between = (tr.t - prev->t) / rx_chip;
+          const int n = static_cast<int>(std::lround(chips_between));
+          for (int c = 0; c < n; ++c) chips.push_back(prev->level ? 1 : 0);
+        }
+        prev = &tr;
+      }
+      chips.push_back(0);  // closing low chip merges with idle
+      if (chips.size() % 2) chips.push_back(0);
+      const Decoded d = decode_chips(chips, true, false);
+      CHECK(d.cls == kRxOk, "link frame %u decodes with class %u at %g ppm", lf.index, d.cls, rx_ppm);
+      CHECK(d.frame.corr == lf.plan.frame.corr, "link frame %u correction", lf.index);
+      CHECK(lf.plan.frame.corr == ((lf.index * 7919u) & 0xFFFFFF), "hook applied");
+      const double nominal = master.frame_zero_fs(lf.index) + link.delay_fs;
+      worst_lead = std::max(worst_lead, std::fabs(lf.lead_fs - nominal));
+      ++frames;
+    }
+    CHECK(link.hop_correction() == static_cast<uint32_t>(std::llround(17.3e6 / (kNominalCycleFs / 128))),
+          "hop correction %u", link.hop_correction());
+  }
+  CHECK(worst_lead < 1.2e6, "leading edge %.0f fs from its nominal time", worst_lead);
+  report.figure("link_frames_decoded", frames, "frames");
+  report.figure("link_lead_jitter_peak", worst_lead / 1e3, "ps");
+}
+
+// =============================================================================
+// Servo arithmetic closed around an ideal time base
+// =============================================================================
+
+void selftest_loop(Env& env) {
+  (void)env;
+  const unsigned fine_w = 5;
+  const unsigned period_w = 13 + fine_w + 24;
+  const int64_t one = 1 << fine_w;
+  const uint64_t p_nom = uint64_t{480 * one} << 24;
+  const Gain kp{0x31EB8, 25}, ki{0x28F5C, 30}, recip{139810, 8 + fine_w};
+  const unsigned m = 16;
+  const int d = 3;
+
+  // Master period 30 ppm longer than nominal, in local fine steps
+  const double master_period = 480.0 * one * (1 + 30e-6);
+  ServoState st;
+  st.period = p_nom;
+  st.integ = std::llround((master_period - 480.0 * one) * (1 << 24));
+  st.period = p_nom + static_cast<uint64_t>(st.integ);
+
+  // Local valley accumulator with 24 fraction bits, master frame zeros exact
+  int64_t zq = 0;
+  double master_zero = 0;
+  uint64_t word_prev = st.period;
+  std::vector<double> measured;
+  const int step_frame = 20;
+  const double step = 6.0 * one;
+  for (int k = 0; k < 160; ++k) {
+    if (k == step_frame) master_zero += step;
+    const uint32_t ts = static_cast<uint32_t>(std::floor(master_zero + 200.0));
+    const ServoResult r = phase_error(ts, static_cast<uint32_t>(200 * 128 / one), st.freq_est,
+                                      static_cast<uint32_t>(zq >> 24), fine_w);
+    measured.push_back(r.e_full);
+    servo_update(st, r.e, kp, ki, p_nom, 0x20000000, recip, period_w);
+    zq += static_cast<int64_t>(word_prev) * d + static_cast<int64_t>(st.period) * (m - d);
+    word_prev = st.period;
+    master_zero += master_period * m;
+  }
+
+  // Compare with the linear loop model
+  LoopParams lp;
+  lp.kp = kp.mant / std::pow(2.0, kp.shift);
+  lp.ki = ki.mant / std::pow(2.0, ki.shift);
+  lp.m = m;
+  lp.d = d;
+  std::vector<double> impulse(140, 0.0);
+  impulse[0] = step;
+  const std::vector<double> linear = loop_response(lp, impulse);
+  double worst = 0;
+  for (size_t i = 0; i < linear.size(); ++i) {
+    const double got = measured[step_frame + i] - measured[step_frame - 1];
+    worst = std::max(worst, std::fabs(got - linear[i]));
+  }
+  CHECK(std::fabs(measured[step_frame - 1]) <= 2, "steady error %g before the step", measured[step_frame - 1]);
+  CHECK(worst <= 3, "bit-exact servo differs from the loop model by %.2f fine steps", worst);
+  report.figure("loop_model_worst_diff", worst, "fine steps");
+
+  // Arithmetic corner cases
+  CHECK(corr_to_fine(0, 0, 5) == 0, "zero correction");
+  CHECK(corr_to_fine(4, 0, 5) == 1, "rounding of 4/4");
+  CHECK(corr_to_fine(1, 0, 5) == 0 && corr_to_fine(2, 0, 5) == 1, "round half up");
+  CHECK(gain_term({0x20000, 23}, -1) == -(int64_t{0x20000} << 1), "negative gain term");
+  CHECK(gain_term({0x28F5C, 30}, -1) == -2622, "floor of negative right shift %lld",
+        static_cast<long long>(gain_term({0x28F5C, 30}, -1)));
+  CHECK(saturate(1 << 20, 18) == (1 << 17) - 1, "18-bit saturation");
+}
+
+// =============================================================================
+// Modulator clamps keep the legs apart
+// =============================================================================
+
+void selftest_pulse(Env& env) {
+  unsigned periods = 0;
+  unsigned bad = 0;
+  for (unsigned fine_w : {4u, 5u, 6u}) {
+    const int64_t one = 1 << fine_w;
+    const int64_t t = 480 * one;
+    for (unsigned run = 0; run < 600; ++run) {
+      PhaseModulator mod(fine_w);
+      auto pick_setting = [&](PhaseSetting& s) {
+        do {
+          s.dt_h = static_cast<int64_t>(env.rng() % (40 * one));
+          s.dt_l = static_cast<int64_t>(env.rng() % (40 * one));
+          s.min_pulse = static_cast<int64_t>(env.rng() % (30 * one));
+        } while (std::max<int64_t>(s.dt_h, one) + std::max<int64_t>(s.dt_l, one) +
+                     2 * std::max<int64_t>(s.min_pulse, 2 * one) >= t / 2);
+      };
+      PhaseSetting s;
+      pick_setting(s);
+      s.sawtooth = env.rng() & 1;
+      const bool changes = run % 2;
+      std::vector<LegEdge> out;
+      std::vector<int64_t> minp_at;
+      int64_t v = 1000 * one;
+      mod.start(v, s, out);
+      for (unsigned k = 0; k < 40; ++k) {
+        const unsigned pick = env.rng() % 6;
+        s.duty = pick == 0   ? 0
+                 : pick == 1 ? 0xFFFF
+                 : pick == 2 ? static_cast<unsigned>(env.rng() % 800)
+                             : static_cast<unsigned>(env.rng() & 0xFFFF);
+        if (changes && env.rng() % 6 == 0) s.sawtooth = !s.sawtooth;
+        if (changes && env.rng() % 6 == 0) pick_setting(s);
+        const int64_t step = (env.rng() % 10 == 0) ? t / 64 : 0;
+        const int64_t ti = t + static_cast<int64_t>(env.rng() % 15) - 7 - step;
+        mod.period(v, v + ti, t, s, out);
+        v += ti;
+        ++periods;
+      }
+
+      // Replay the legs: never on together, every on-time at least the smallest MINP in use
+      const int64_t floor_minp = 2 * one;
+      std::stable_sort(out.begin(), out.end(), [](const LegEdge& a, const LegEdge& b) { return a.t < b.t; });
+      bool on[2] = {false, false};
+      int64_t changed[2] = {0, 0};
+      for (const LegEdge& e : out) {
+        if (e.level && on[1 - e.leg]) ++bad;
+        if (e.level == on[e.leg]) continue;
+        if (!e.level && e.t - changed[e.leg] < floor_minp) ++bad;
+        on[e.leg] = e.level;
+        changed[e.leg] = e.t;
+      }
+    }
+  }
+  CHECK(bad == 0, "%u modulator invariant violations", bad);
+  report.figure("pulse_model_periods", periods, "periods");
+}
+
+Register r1("selftest_codec", selftest_codec);
+Register r2("selftest_link", selftest_link);
+Register r3("selftest_loop", selftest_loop);
+Register r4("selftest_pulse", selftest_pulse);
+
+}  // namespace
+
+}  // namespace vp
