@@ -336,6 +336,29 @@ void reset_mid(Env& env) {
 }
 
 // =============================================================================
+// Calibration idle after reset
+// =============================================================================
+
+// Without frames FREQ_SETTLED never sets, so no calibration run may start
+// (Violet-PWM Interface Specification, section 12.3)
+void cal_idle_after_reset(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  b.build();
+  Dut& d = *b.dut;
+  unsigned dn_en_cycles = 0;
+  d.per_cycle.push_back([&](Dut& x) { dn_en_cycles += x.dn_rx_en ? 1u : 0u; });
+  env.run_cycles(d, 4000);
+  d.per_cycle.clear();
+  report.figure("dn_rx_en_cycles_idle", dn_en_cycles, "cycles");
+  CHECK(dn_en_cycles == 0, "dn_rx_en_o high for %u cycles with no frame", dn_en_cycles);
+  const uint32_t status = b.status();
+  CHECK(((status >> 7) & 1) == 0, "CAL_BUSY set with no frame (STATUS 0x%08x)", status);
+  const uint32_t events = env.read(d, reg::kEvent);
+  CHECK((events & 0xC000) == 0, "calibration event with no frame (EVENT 0x%08x)", events);
+}
+
+// =============================================================================
 // Reset while a leg is on
 // =============================================================================
 
@@ -373,6 +396,7 @@ Register r4("fault", fault);
 Register r5("los", los);
 Register r6("reset_mid", reset_mid);
 Register r7("reset_leg_on", reset_leg_on);
+Register r8("cal_idle_after_reset", cal_idle_after_reset);
 
 }  // namespace
 
