@@ -144,7 +144,7 @@ the edge that starts cycle C.
 
 At most one edge per leg can be sent per cycle. Every on-time and off-time of
 a leg is at least two coarse steps, which the minimum pulse rule of section
-10.4 guarantees.
+10.2 guarantees.
 
 4 Link
 ======
@@ -236,24 +236,43 @@ CRC_ERR (CRC mismatch). Each has a 16-bit saturating counter and an event.
 The sync state machine has five states. The table gives what each state
 does and where it goes.
 
-.. table:: Sync states
+.. list-table:: Sync states
+   :header-rows: 1
+   :widths: 12 14 22 10 42
 
-   ==========  =============  ======================  ======  ==================================
-   State       Receiver       Servo                   Gates   Leaves on
-   ==========  =============  ======================  ======  ==================================
-   OFF         off            reset to P_NOM, I = 0   off     CTRL.EN set: ACQUIRE
-   ACQUIRE     always on      phase step on the       off     LOCK_COUNT consecutive accepted
-                              first frame, then       (forced) frames with CORR_VALID and
-                              acquire gains                   \|e\| < LOCK_THRESH: TRACK, locked.
-                                                              HOLDOVER_LIMIT consecutive misses:
-                                                              LOS
-   TRACK       windowed       track gains             on      a window without update: HOLDOVER
-   HOLDOVER    windowed,      held, P = P_NOM + I     on      a window with update: TRACK.
-               W grows                                        HOLDOVER_LIMIT consecutive windows
-                                                              without update: LOS
-   LOS         always on      held                    off     any CRC-valid SYNC frame: ACQUIRE,
-                                                      (forced) and that frame takes the step
-   ==========  =============  ======================  ======  ==================================
+   * - State
+     - Receiver
+     - Servo
+     - Gates
+     - Leaves on
+   * - OFF
+     - off
+     - reset to P_NOM, I = 0
+     - off
+     - CTRL.EN set: ACQUIRE
+   * - ACQUIRE
+     - always on
+     - phase step on the first frame, then acquire gains
+     - forced off
+     - LOCK_COUNT consecutive accepted frames with CORR_VALID and
+       \|e\| < LOCK_THRESH: TRACK, locked. HOLDOVER_LIMIT consecutive misses:
+       LOS
+   * - TRACK
+     - windowed
+     - track gains
+     - on
+     - a window without update: HOLDOVER
+   * - HOLDOVER
+     - windowed, W grows
+     - held, P = P_NOM + I
+     - on
+     - a window with update: TRACK. HOLDOVER_LIMIT consecutive windows without
+       update: LOS
+   * - LOS
+     - always on
+     - held
+     - forced off
+     - any CRC-valid SYNC frame: ACQUIRE, and that frame takes the step
 
 Clearing CTRL.EN moves every state to OFF in the next cycle. The LOCKED
 status bit is set on the move from ACQUIRE to TRACK and cleared on entry to
@@ -533,7 +552,7 @@ A change from 8 to 3 has no added phases and completes within 27 periods.
 
 A backward offset step shortens a period by up to T/64. At duties whose off
 time is under T/64 plus the dead time plus the minimum pulse, the clamp of
-section 10.3 merges the pulse with the next one instead of truncating it.
+section 10.2 merges the pulse with the next one instead of truncating it.
 
 9 Duty stream
 =============

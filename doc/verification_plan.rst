@@ -103,27 +103,36 @@ below with the targets they measure.
 The requirements' targets and the make target that measures each are listed
 below. The measured figures are in the README.
 
-.. table:: Measured targets
+.. list-table:: Measured targets
+   :header-rows: 1
+   :widths: 40 15 45
 
-   ===========================================  ============  ==========================
-   Target                                       Make target   Test
-   ===========================================  ============  ==========================
-   tracking under 250 ps RMS and 1 ns peak over  make test     sys/track_4000 (one hop;
-   4,000 periods on a four-hop chain                           four hops wait for the
-                                                               chain units)
-   lock from cold under 200 periods              make test     sys/lock_cold_m8,
-                                                               sys/lock_cold_m16
-   holdover error under 1 ns after 16 missed     make test     sys/holdover_16
-   frames
-   phase count 8 to 3 within 32 periods, pulses  make test     unit/planner (slew);
-   within one fine step                                        the system test waits for
-                                                               the chain units
-   link front end on under 15 % at 1 MHz,        make test     sys/rx_on_time
-   M = 16
-   under 5 % of flops clocked per cycle outside  make test     sys/rx_on_time (gated
-   carrier counters and link samplers                          share); the total flop
-                                                               count needs synthesis
-   ===========================================  ============  ==========================
+   * - Target
+     - Make target
+     - Test
+   * - tracking under 250 ps RMS and 1 ns peak over 4,000 periods on a
+       four-hop chain
+     - make test
+     - sys/track_from_lock and sys/track_4000 (one hop), sys/chain_2 (two
+       hops), sys/chain_4 (four hops)
+   * - lock from cold under 200 periods
+     - make test
+     - sys/lock_cold_m8, sys/lock_cold_m16
+   * - holdover error under 1 ns after 16 missed frames
+     - make test
+     - sys/holdover_16
+   * - phase count 8 to 3 within 32 periods, pulses within one fine step
+     - make test
+     - unit/planner respread_8_to_3 (slew and start period); the pulses of a
+       re-spread are not checked at the system level yet
+   * - link front end on under 15 % at 1 MHz, M = 16
+     - make test
+     - sys/rx_on_time
+   * - under 5 % of flops clocked per cycle outside carrier counters and link
+       samplers
+     - make test, make synth
+     - every system test reports the gated share; the flop count comes from
+       make synth
 
 5 Not yet covered
 =================

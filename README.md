@@ -1,0 +1,116 @@
+# Violet-PWM
+
+Violet-PWM is a distributed PWM synchronization and interleaving controller
+for stacked SiC and GaN power stages. Each chip drives NPH local half-bridge
+phases (four in the shipped build), locks its carriers to a master over a
+Manchester-coded daisy-chain link with 65 ps edge placement, and interleaves
+up to 32 phases across the chain. It is written in SystemVerilog for one
+480 MHz clock domain on ASAP7.
+
+## Block diagram
+
+```
+             up_rx_i, up_tdc_*                               dn_tx_o (idle)
+                  |                                               ^
+                  v                                               |
+          +---------------+   frames   +----------------+   +-------------+
+          |  vp_link_rx   |----------->| vp_sync_window |   | chain units |
+          |  (up)         |<-----------|  state, window |   | (not built) |
+          +---------------+  rx enable +----------------+   +-------------+
+                                          |          ^  \
+                                 servo job|    result|   \ frame reports
+                                          v          |    v
+          +---------------+   P, step  +----------------+  +-------------+
+          |  vp_timebase  |<-----------|    vp_servo    |  | vp_planner  |
+          |  Z(k), commit |            |  PI, 18x18 mul |  | N, offsets  |
+          +---------------+            +----------------+  +-------------+
+                  |  reference periods                          |  offsets
+                  v                                             v
+          +---------------+   commits  +----------------+  +-------------+
+          |  vp_carrier   |----------->|  vp_modulator  |->| vp_gate_out |--> gate_*_o
+          |  valleys      |            |  duty, clamps  |  | 3-deep/leg  |
+          +---------------+            +----------------+  +-------------+
+                                              ^                  ^
+                                 s_axis_*  ---+      fault_i --> vp_protect
+
+          vp_regs: APB4 registers, counters, capture, events, irq_o
+```
+
+## Features
+
+- Oversampled Manchester receiver with CRC-16/CCITT, code-violation checks and
+  a leading-edge timestamp from the TDC report, correct across the coarse wrap.
+- Predicted arrival window with guarded receiver enable, and the
+  ACQUIRE / TRACK / HOLDOVER / LOS state machine with sequence tracking.
+- PI servo on a serial datapath with one two-stage 18x18 multiplier, acquire
+  and track gains, anti-windup, a full-range phase step at acquisition, and
+  correction conversion with the frequency estimate.
+- Reference carrier with a 42-bit period word, commit points ahead of each
+  valley, and per-phase carriers whose shadow registers load only at a valley.
+- Interleave planner with apply-at-sequence phase-count commands, recovery of
+  a missed command, and hitless re-spread at T/64 per period.
+- Modulator with per-leg dead time, minimum pulse and clamps, and gate outputs
+  with three pending edges per leg and a last interlock.
+- Fault inputs with a fixed bound to gates off, and APB4 registers with
+  counters, timestamp capture and interrupts.
+
+The specification is `doc/interface.rst`. The tools and the step each one runs
+are described in `tools/README.rst`.
+
+## Use
+
+The checks run with `make ci`, which lints every build, runs the unit and
+system tests, the elaboration check and the mutants, and ends with a line
+`N passed, N failed`. Single targets: `make lint`, `make test`, `make elab`,
+`make model` (protocol model, outside CI).
+
+## Measured results
+
+The figures below were measured by `make test` (the system testbench,
+NPH = 4, FINE_W = 5, seed 1, one module locked to a master model over one hop
+with ±100 ppm crystals and 200 ps RMS edge jitter) and by `make synth`.
+
+| Target | Requirement | Measured | Test |
+|---|---|---|---|
+| Lock from cold, 1 MHz, M = 8 | under 200 periods | 94 periods | sys/lock_cold_m8 |
+| Lock from cold, 1 MHz, M = 16 | under 200 periods | 134 periods | sys/lock_cold_m16 |
+| Carrier-zero error, first 4,000 periods after lock | 250 ps RMS, 1 ns peak | 333 ps RMS, 855 ps peak (missed, see known issues) | sys/track_from_lock |
+| Carrier-zero error, periods 1,500 to 4,000 after lock | 250 ps RMS, 1 ns peak | 92 ps RMS, 201 ps peak | sys/track_4000 |
+| Holdover error after 16 missed frames | under 1 ns | 252 ps peak | sys/holdover_16 |
+| Receiver front end enabled, 1 MHz, M = 16 | under 15 % | 13.7 % | sys/rx_on_time |
+| Gated flops clocked per cycle, 1 MHz, M = 16 | see below | 1.6 % of the gated flops | sys/rx_on_time |
+| Fault input to gates off | 6 cycles | 3 cycles | sys/fault |
+| Second hop carrier-zero error (two modules) | 250 ps RMS | 124 ps RMS, 346 ps peak | sys/chain_2 |
+| Setup slack at 480 MHz, slow corner, vp_top | 0 ps or more | +1.4 ps (netlist timing with the estimated clock tree) | make synth |
+
+Synthesis counts 8,998 flops in vp_top at the shipped build, 168 of them not
+behind a clock gate, among them the coarse counter and the line
+synchronizers. With the gated share of sys/rx_on_time, about 3.1 % of the flops
+outside the carrier counters and link samplers are clocked per cycle, under
+the 5 % target. This combined figure is computed by hand from the two
+reports, because no test computes it yet.
+
+## Known issues
+
+Each line gives the issue and its reason. Checks that fail for a listed reason
+are named in `dv/known_issues.txt` and do not fail CI.
+
+- The tracking target is missed over the first 4,000 periods after lock at
+  seed 1 (333 ps RMS against 250 ps; seeds 2 and 3 give 167 and 176 ps). The
+  loop declares lock on the phase error alone, and the track gains take about
+  1,100 periods to remove the frequency error left by acquisition.
+- The four-hop figures (tracking over four hops and the whole-chain cold
+  start) are not measured yet. Only a master with two modules runs.
+- A hop calibration run of eight exchanges spans a frame boundary at 1 MHz and
+  M = 16, so a SYNC frame forwarded in that frame waits behind a calibration
+  request and can miss the downstream window. The requester does not yet
+  stop before the next forwarding time.
+- In sawtooth mode the first period after a phase starts is clamped to 100 %,
+  because a start turns the low side on at the valley and rise = V is then
+  less than L + MINP (section 10.2 and 10.3 of the specification).
+- The carrier does not take the catch-up flag of the time base. After a
+  negative step it drops the stale periods instead, which is safe because the
+  gates are off in ACQUIRE.
+- The release steps (coverage, formal proofs, the full set of 30 mutants in
+  CI, make pnr, equivalence of the routed netlist and the gate-level run) are
+  not run yet.
