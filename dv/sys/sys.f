@@ -9,6 +9,7 @@ tests_lock.cpp
 tests_frames.cpp
 tests_output.cpp
 tests_chain.cpp
+tests_chain_more.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp
