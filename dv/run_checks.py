@@ -126,6 +126,10 @@ def main():
                                                  "FINE_W=%d" % f],
                                     logs / (name + ".log"), 1200)))
 
+    # The servo testbench in the simulator's Verilator-compatible mode
+    checks.append(("sim-unit-servo", lambda: make("unit-sim", build / "sim", ["U=servo"],
+                                                  logs / "sim-unit-servo.log", 900)))
+
     # Mutants of the units whose own tests run in CI
     table = ROOT / "dv" / "mutants" / "mutants.tsv"
     if table.exists():

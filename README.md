@@ -81,6 +81,9 @@ with ±100 ppm crystals and 200 ps RMS edge jitter) and by `make synth`.
 | Gated flops clocked per cycle, 1 MHz, M = 16 | see below | 1.6 % of the gated flops | sys/rx_on_time |
 | Fault input to gates off | 6 cycles | 3 cycles | sys/fault |
 | Second hop carrier-zero error (two modules) | 250 ps RMS | 124 ps RMS, 346 ps peak | sys/chain_2 |
+| Fourth hop carrier-zero error, 4,000 periods | 250 ps RMS, 1 ns peak | 277 ps RMS, 619 ps peak (missed, see known issues) | sys/chain_4 |
+| Whole-chain cold start, four hops | under 200 periods | 1,228 periods (missed, see known issues) | sys/chain_4 |
+| Module reset alone in a locked chain | under 200 periods | 80.5 periods | sys/module_reset_alone |
 | Setup slack at 480 MHz, slow corner, vp_top | 0 ps or more | +1.4 ps (netlist timing with the estimated clock tree) | make synth |
 
 Synthesis counts 8,998 flops in vp_top at the shipped build, 168 of them not
@@ -99,8 +102,18 @@ are named in `dv/known_issues.txt` and do not fail CI.
   seed 1 (333 ps RMS against 250 ps; seeds 2 and 3 give 167 and 176 ps). The
   loop declares lock on the phase error alone, and the track gains take about
   1,100 periods to remove the frequency error left by acquisition.
-- The four-hop figures (tracking over four hops and the whole-chain cold
-  start) are not measured yet. Only a master with two modules runs.
+- The four-hop targets are missed at seed 1 (sys/chain_4). Module 4 tracks
+  the master at 277 ps RMS and 619 ps peak against 250 ps RMS, mostly a
+  constant 234 ps left by hop calibrations that came out 86 to 150 ps short.
+  The whole-chain cold start takes 1,228 periods against 200, because module 4
+  misses every window after the re-step that follows the arrival of
+  CORR_VALID, goes to LOS and steps again. The reference model agrees with the
+  RTL here, so the specification of the window after a re-step is in
+  question.
+- At the end of a long chain a frame can end after the next local boundary,
+  so d in the loop model of section 6.2 exceeds M and the reset acquire gains
+  are unstable. sys/long_chain_seq programs halved acquire gains. The
+  specification does not yet bound the acquire gains against d.
 - A hop calibration run of eight exchanges spans a frame boundary at 1 MHz and
   M = 16, so a SYNC frame forwarded in that frame waits behind a calibration
   request and can miss the downstream window. The requester does not yet
