@@ -199,11 +199,12 @@ begin
   end;
 end;
 
-procedure miss_at_boundary(i: mod_t);
+-- The oldest window ends without a frame
+procedure miss(i: mod_t);
 begin
   wins[i].w[0] := wins[i].w[1];
   undefine wins[i].w[1];
-  wins[i].len := 1;
+  wins[i].len := wins[i].len - 1;
   if locked[i] then
     if nomiss[i] = HOLD_MAX - 1 then
       st[i] := LOS; locked[i] := false; stepped[i] := false;
@@ -233,8 +234,7 @@ begin
   end;
   if stepped[i] then
     if wins[i].len = 2 then
-      -- the oldest window ends without a frame
-      miss_at_boundary(i);
+      miss(i);
     end;
     if stepped[i] then
       wins[i].w[wins[i].len].seq := seq[i];
@@ -281,22 +281,6 @@ end;
 
 -- SYNC frame into a module. A frame belongs to the window of the boundary at
 -- which it was sent; older windows have closed by then and are misses.
-procedure miss(i: mod_t);
-begin
-  wins[i].w[0] := wins[i].w[1];
-  undefine wins[i].w[1];
-  wins[i].len := wins[i].len - 1;
-  if locked[i] then
-    if nomiss[i] = HOLD_MAX - 1 then
-      st[i] := LOS; locked[i] := false; stepped[i] := false;
-      wins[i].len := 0; undefine wins[i].w;
-    else
-      nomiss[i] := nomiss[i] + 1;
-      st[i] := HOLD;
-    end;
-  end;
-end;
-
 procedure take_sync(i: mod_t; f: frame_t);
 var w: window_t;
 begin
