@@ -211,7 +211,8 @@ six samples per chip and aligns its chip boundaries on the leading edge. It
 realigns on every mid-bit transition, which holds the decode over a whole
 frame at ±200 ppm between sender and receiver with 200 ps RMS edge jitter.
 It decodes the three frame types, checks the CRC and reports each frame once,
-at its end, with the leading-edge timestamp. A frame is CRC-valid when its
+at its end, with the leading-edge timestamp. A frame rejected for a code
+violation or a malformed field is reported as soon as the fault is decoded. A frame is CRC-valid when its
 CRC matches, it has no code violation, it is not malformed and its leading
 edge was paired with a TDC report.
 
@@ -398,12 +399,13 @@ because I_MAX is 31 bits. y is the frequency estimate I / P_NOM with an LSB of
 
 The acquire gains apply in ACQUIRE, the track gains in TRACK. A window
 without update in TRACK or HOLDOVER, and every window in LOS, sets
-P = P_NOM + I and leaves I and y unchanged. The phase error e_full is
-published in PHASE_ERR at every update.
+P = P_NOM + I and leaves I and y unchanged, and so does a miss in ACQUIRE
+after the step. The phase error e_full is published in PHASE_ERR at every
+update and at every step.
 
 An update takes at most SERVO_MAX_CYCLES = 64 cycles from the window decision
-to the staged period word, against at least 1,000 cycles between frames at
-2 MHz and M = 2. The time base takes the staged word at its next reference
+to the staged period word, against more than 1,000 cycles between frames
+whenever the rule on M of section 16 holds. The time base takes the staged word at its next reference
 commit point (section 7.2), so a word staged after a commit point is applied
 at the following valley and never in the middle of a period.
 
@@ -523,7 +525,9 @@ in force at the latched boundary of its window. On a mismatch the frame's
 active count applies at the next local boundary as a command does, with
 CMD_LATE. This recovers a module that missed a command. When such a late
 change and a pending command fall on the same boundary, the command is
-applied after it and wins.
+applied after it and wins. At the end of a long chain frame S − 1 can be
+reported after boundary S. Its command then arms late and applies again at
+S + 1 with CMD_LATE, which leaves N unchanged.
 
 8.3 Re-spread
 -------------
@@ -871,8 +875,8 @@ given as expressions.
    0x058   HOP_DEFAULT   RW      [23:0] in correction units. Reset 0
    0x05C   HOP_DELAY     RO      [23:0] hop delay in use, in correction units
    0x080   PHASE_ERR     RO      [31:0] last e_full, signed fine steps
-   0x084   PERIOD_INT    RO      integer part of P in force
-   0x088   PERIOD_FRAC   RO      [23:0] fraction of P in force
+   0x084   PERIOD_INT    RO      integer part of the period word last staged
+   0x088   PERIOD_FRAC   RO      [23:0] fraction of the period word last staged
    0x08C   INTEG         RO      [31:0] I, signed, P units
    0x090   FREQ_EST      RO      [17:0] y, signed, LSB 2^-28
    0x094   ARRIVAL       RO      [31:0] A, signed fine steps
@@ -1046,7 +1050,7 @@ The fixed latencies and the programming limits are collected below.
    2^PERIOD_INT_W − 1                                    must not overlap the next
    DT_H + DT_L + 2·MINP < T / 2                          room for a pulse and a gap
    GUARD·2^F + W − A ≤ T + 16·2^F                        window opens on time
-   M·T > chain latency + W + frame length                frames arrive in their frame
+   M·T > leading-edge chain latency + W                  frames arrive in their frame
    HOLDOVER_LIMIT ≥ 1                                    LOS is reachable
    LOCK_COUNT ≥ 1                                        lock is reachable
    ====================================================  ============================
