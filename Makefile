@@ -157,3 +157,39 @@ unit-sim:
 	@$(call SIM_VERILATE,dv/unit/$(U)/tb.f,$(BUILD)/sim/unit_$(U),Vtb)
 	$(BUILD)/sim/unit_$(U)/Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  +seed=$(SEED)
+
+# =============================================================================
+# Coverage and formal proofs
+# =============================================================================
+
+FORMAL_SBY   := $(wildcard formal/*.sby)
+FORMAL_PROPS := $(wildcard formal/vp_*_props.sv)
+
+.PHONY: coverage formal formal-lint
+
+# Line and branch coverage of every testbench on the CI seed, reported
+# against the target without failing
+coverage:
+	python3 dv/coverage/coverage.py --build $(BUILD)/coverage --nph $(NPH) \
+	  --fine-w $(FINE_W) --seed $(SEED) --jobs $(JOBS)
+
+# Every task of every proof. A task that does not pass fails the target.
+formal: formal-lint
+	@mkdir -p $(BUILD)/formal
+	@fail=0; \
+	for f in $(FORMAL_SBY); do \
+	  n=$$(basename $$f .sby); \
+	  sby -f --prefix $(BUILD)/formal/$$n $$f > $(BUILD)/formal/$$n.log 2>&1 || fail=1; \
+	  grep -h "DONE (" $(BUILD)/formal/$$n.log | sed -e 's/^SBY *[0-9:]* //'; \
+	done; \
+	test $$fail -eq 0
+
+# The simulation form of the properties, linted as the units are
+formal-lint:
+	@for p in $(FORMAL_PROPS); do \
+	  t=$$(basename $$p .sv); \
+	  $(VERILATOR) --lint-only --quiet -Wall -Irtl rtl/lint.vlt rtl/vp_pkg.sv $$p \
+	    $(DEFS) --top-module $$t || exit 1; \
+	  slang -q -Irtl rtl/vp_pkg.sv $$p -DVP_NPH=$(NPH) -DVP_FINE_W=$(FINE_W) \
+	    --top $$t || exit 1; \
+	done

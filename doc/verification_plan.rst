@@ -137,7 +137,8 @@ below. The measured figures are in the README.
 5 Not yet covered
 =================
 
-The chain units (forwarder, transmitter, hop calibration and the downstream
-receiver) are not built, so the four-hop tracking figure, the whole-chain cold
-start, calibration and forwarding tests are not run. Coverage, formal proofs
-and the sign-off flow join once every unit runs at the top level.
+The pulses of a re-spread are not checked at the system level, and the
+four-hop chain misses its targets (the README lists the figures). Formal
+proofs are set up but not yet run in CI, and no equivalence proof of the
+surviving mutants has landed. The sign-off flow (placement and routing,
+equivalence of the routed netlist, gate-level simulation) is not run.

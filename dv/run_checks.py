@@ -130,6 +130,10 @@ def main():
     checks.append(("sim-unit-servo", lambda: make("unit-sim", build / "sim", ["U=servo"],
                                                   logs / "sim-unit-servo.log", 900)))
 
+    # Line and branch coverage of every testbench against the target
+    checks.append(("coverage", lambda: make("coverage", build / "cov", ["JOBS=2"],
+                                            logs / "coverage.log", 1800)))
+
     # Mutants of the units whose own tests run in CI
     table = ROOT / "dv" / "mutants" / "mutants.tsv"
     if table.exists():

@@ -60,9 +60,11 @@ are described in `tools/README.rst`.
 ## Use
 
 The checks run with `make ci`, which lints every build, runs the unit and
-system tests, the elaboration check and the mutants, and ends with a line
-`N passed, N failed`. Single targets: `make lint`, `make test`, `make elab`,
-`make model` (protocol model, outside CI).
+system tests, the elaboration check, coverage, the servo testbench in the
+simulator and the mutants, and ends with a line `N passed, N failed`. Single
+targets: `make lint`, `make test`, `make elab`, `make coverage`, `make synth`,
+`make test-sim`, `make formal` and `make model` (the protocol model, outside
+CI).
 
 ## Measured results
 
@@ -85,6 +87,7 @@ with ±100 ppm crystals and 200 ps RMS edge jitter) and by `make synth`.
 | Whole-chain cold start, four hops | under 200 periods | 1,228 periods (missed, see known issues) | sys/chain_4 |
 | Module reset alone in a locked chain | under 200 periods | 80.5 periods | sys/module_reset_alone |
 | Setup slack at 480 MHz, slow corner, vp_top | 0 ps or more | +1.4 ps (netlist timing with the estimated clock tree) | make synth |
+| Line and branch coverage of the RTL | 90 % | 93.5 % lines, 97.8 % branches | make coverage |
 
 Synthesis counts 8,998 flops in vp_top at the shipped build, 168 of them not
 behind a clock gate, among them the coarse counter and the line
@@ -124,6 +127,16 @@ are named in `dv/known_issues.txt` and do not fail CI.
 - The carrier does not take the catch-up flag of the time base. After a
   negative step it drops the stale periods instead, which is safe because the
   gates are off in ACQUIRE.
-- The release steps (coverage, formal proofs, the full set of 30 mutants in
-  CI, make pnr, equivalence of the routed netlist and the gate-level run) are
-  not run yet.
+- Formal proofs (`make formal`, SymbiYosys) are set up for the gate outputs,
+  the link, the planner and the registers, but not yet in CI. In the last run
+  the gate-output proof at NPH = 1 passed and the run stopped after ten
+  minutes, before the others finished.
+- Five mutants survive their tests (M08, M09, M13, M15, M28). They are
+  believed equivalent, but no equivalence proof has landed, and at most two
+  may be waived.
+- Nine of the 41 cover points of the RTL are not hit (`make coverage` lists
+  them), although lines and branches are at 93.5 % and 97.8 %.
+- make pnr, the equivalence check of the routed netlist and the gate-level
+  run from unknown values are not done.
+- vp_modulator.sv holds about 790 lines of logic, past the house limit of
+  about 600, and is not split yet.
