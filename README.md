@@ -131,9 +131,10 @@ are named in `dv/known_issues.txt` and do not fail CI.
   the link, the planner and the registers, but not yet in CI. In the last run
   the gate-output proof at NPH = 1 passed and the run stopped after ten
   minutes, before the others finished.
-- Five mutants survive their tests (M08, M09, M13, M15, M28). They are
-  believed equivalent, but no equivalence proof has landed, and at most two
-  may be waived.
+- Five mutants survive their tests. M08, M13 and M15 are proved equivalent
+  at every build (`python3 dv/mutants/equiv/prove.py ID`), but CI does not
+  run the proofs yet. M09 is not equivalent at the planner's ports and needs a
+  planner test, and M28 needs a time base test with a changing step value.
 - Nine of the 41 cover points of the RTL are not hit (`make coverage` lists
   them), although lines and branches are at 93.5 % and 97.8 %.
 - make pnr, the equivalence check of the routed netlist and the gate-level
