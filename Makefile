@@ -173,14 +173,20 @@ coverage:
 	python3 dv/coverage/coverage.py --build $(BUILD)/coverage --nph $(NPH) \
 	  --fine-w $(FINE_W) --seed $(SEED) --jobs $(JOBS)
 
-# Every task of every proof. A task that does not pass fails the target.
+# Every task of every proof, the files side by side. A task that does not
+# pass fails the target.
 formal: formal-lint
 	@mkdir -p $(BUILD)/formal
-	@fail=0; \
+	@pids=""; \
 	for f in $(FORMAL_SBY); do \
 	  n=$$(basename $$f .sby); \
-	  sby -f --prefix $(BUILD)/formal/$$n $$f > $(BUILD)/formal/$$n.log 2>&1 || fail=1; \
-	  grep -h "DONE (" $(BUILD)/formal/$$n.log | sed -e 's/^SBY *[0-9:]* //'; \
+	  sby -f --prefix $(BUILD)/formal/$$n $$f > $(BUILD)/formal/$$n.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	fail=0; \
+	for p in $$pids; do wait $$p || fail=1; done; \
+	for f in $(FORMAL_SBY); do \
+	  grep -h "DONE (" $(BUILD)/formal/$$(basename $$f .sby).log | sed -e 's/^SBY *[0-9:]* //'; \
 	done; \
 	test $$fail -eq 0
 

@@ -127,10 +127,10 @@ are named in `dv/known_issues.txt` and do not fail CI.
 - The carrier does not take the catch-up flag of the time base. After a
   negative step it drops the stale periods instead, which is safe because the
   gates are off in ACQUIRE.
-- Formal proofs (`make formal`, SymbiYosys) are set up for the gate outputs,
-  the link, the planner and the registers, but not yet in CI. In the last run
-  the gate-output proof at NPH = 1 passed and the run stopped after ten
-  minutes, before the others finished.
+- Formal proofs (`make formal`, SymbiYosys) of the gate outputs, the link,
+  the planner and the registers pass (ten tasks, about 40 minutes on eight
+  cores), but they are not in CI yet. The planner proof at NPH = 4 is bounded
+  at 46 steps and reaches only the first plan of each phase.
 - Five mutants survive their tests. M08, M13 and M15 are proved equivalent
   at every build (`python3 dv/mutants/equiv/prove.py ID`), but CI does not
   run the proofs yet. M09 is not equivalent at the planner's ports and needs a
