@@ -10,30 +10,30 @@ up to 32 phases across the chain. It is written in SystemVerilog for one
 ## Block diagram
 
 ```
-             up_rx_i, up_tdc_*                               dn_tx_o (idle)
-                  |                                               ^
-                  v                                               |
-          +---------------+   frames   +----------------+   +-------------+
-          |  vp_link_rx   |----------->| vp_sync_window |   | chain units |
-          |  (up)         |<-----------|  state, window |   | (not built) |
-          +---------------+  rx enable +----------------+   +-------------+
-                                          |          ^  \
-                                 servo job|    result|   \ frame reports
-                                          v          |    v
-          +---------------+   P, step  +----------------+  +-------------+
-          |  vp_timebase  |<-----------|    vp_servo    |  | vp_planner  |
-          |  Z(k), commit |            |  PI, 18x18 mul |  | N, offsets  |
-          +---------------+            +----------------+  +-------------+
-                  |  reference periods                          |  offsets
-                  v                                             v
-          +---------------+   commits  +----------------+  +-------------+
-          |  vp_carrier   |----------->|  vp_modulator  |->| vp_gate_out |--> gate_*_o
-          |  valleys      |            |  duty, clamps  |  | 3-deep/leg  |
-          +---------------+            +----------------+  +-------------+
-                                              ^                  ^
-                                 s_axis_*  ---+      fault_i --> vp_protect
+                        rx enable
+               +<-------------------------------+
+               v                                |
+  up_rx_i -> [vp_link_rx up] --frames--> [vp_sync_window] --job--> [vp_servo]
+                |       |                       |     ^              |
+                |       |          frame reports|     +---result-----+
+                |       |                       v                    | P, step
+                |       |                 [vp_planner]         [vp_timebase]
+                |       |                       | offsets            | reference
+                |       |                       v                    v periods
+                |       |                 [vp_carrier] <-------------+
+                |       |                       | commits
+                |       |   s_axis_* ---> [vp_modulator] --> [vp_gate_out] --> gate_*_o
+                |       |                                         ^
+                |       |                     fault_i --> [vp_protect]
+                |       |
+                |       +--CAL_REQ--> [vp_hop_cal] --CAL_RESP--> up_tx_o
+                |                       ^    | hop delay, CAL_REQ
+                |                       |    v
+                +-------SYNC------------|-> [vp_forwarder] --> dn_tx_o
+                                        |
+  dn_rx_i -> [vp_link_rx dn] --CAL_RESP-+
 
-          vp_regs: APB4 registers, counters, capture, events, irq_o
+  [vp_regs] APB4 registers, counters, capture, events, irq_o
 ```
 
 ## Features
