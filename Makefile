@@ -15,7 +15,14 @@ BUILD_COMBOS := 1_4 1_5 1_6 4_4 4_5 4_6 8_4 8_5 8_6
 
 # Unit testbenches and system tests
 UNIT_TESTS ?= $(notdir $(wildcard dv/unit/*))
-SYS_TESTS  ?= $(shell cat dv/sys/tests.txt 2>/dev/null | sed -e 's/\#.*//')
+SYS_TESTS  ?=
+
+# Runs of the system test list, NAME:SEED, one per listed seed (seed SEED
+# where a line lists none), or every test of SYS_TESTS at seed SEED
+SYS_RUNS   := $(if $(SYS_TESTS),$(addsuffix :$(SEED),$(SYS_TESTS)),$(shell \
+              sed -e 's/\#.*//' dv/sys/tests.txt 2>/dev/null | awk \
+              'NF == 1 { print $$1 ":$(SEED)" } \
+               NF > 1  { for (i = 2; i <= NF; i++) print $$1 ":" $$i }'))
 
 VERILATOR  ?= verilator
 VFLAGS     := --cc --exe --build -j $(JOBS) --assert --x-assign unique \
@@ -77,9 +84,9 @@ sys: $(BUILD)/sys/Vsys
 	$(MAKE) --no-print-directory sys-run
 
 sys-run:
-	@for t in $(SYS_TESTS); do \
-	  echo "sys $$t"; \
-	  $(BUILD)/sys/Vsys --test $$t --seed $(SEED) || exit 1; \
+	@for r in $(SYS_RUNS); do \
+	  echo "sys $${r%:*} seed $${r##*:}"; \
+	  $(BUILD)/sys/Vsys --test $${r%:*} --seed $${r##*:} || exit 1; \
 	done
 
 $(BUILD)/sys/Vsys: FORCE

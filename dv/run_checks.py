@@ -41,6 +41,21 @@ def known_issues():
     return names
 
 
+def sys_line(line):
+    """Test name and seeds of one line of the system test list. A line with
+    no seed runs seed 1; an empty or comment line gives no seed."""
+    words = line.split("#", 1)[0].split()
+    if not words:
+        return None, []
+    seeds = [int(word) for word in words[1:]]
+    return words[0], seeds or [1]
+
+
+def unparsed(line, log):
+    log.write_text("line does not parse: %r\n" % line)
+    return 2
+
+
 def run(cmd, log, timeout):
     with open(log, "w") as out:
         try:
@@ -70,6 +85,7 @@ def main():
     parser.add_argument("--build", default="build/ci")
     parser.add_argument("--jobs", type=int, default=max(2, os.cpu_count() // 2))
     parser.add_argument("--only", default="")
+    parser.add_argument("--list", action="store_true", help="print the check names only")
     args = parser.parse_args()
 
     build = ROOT / args.build
@@ -112,19 +128,29 @@ def main():
 
     # System tests
     sys_list = ROOT / "dv" / "sys" / "tests.txt"
+    sys_builds = {}
     if sys_list.exists():
-        tests = [t.split("#")[0].strip() for t in sys_list.read_text().splitlines()]
-        tests = [t for t in tests if t]
-        builds = {DEFAULT: tests}
+        builds = {DEFAULT: sys_list.read_text().splitlines()}
         builds.update(SYS_SIDE_BUILDS)
-        for (n, f), names in builds.items():
+        for (n, f), lines in builds.items():
             sub = build / ("s%d%d" % (n, f))
-            for test in names:
-                name = "sys-%s-%d-%d" % (test, n, f)
-                checks.append((name, lambda sub=sub, n=n, f=f, test=test, name=name:
-                               make("sys-run", sub, ["SYS_TESTS=" + test, "NPH=%d" % n,
-                                                 "FINE_W=%d" % f],
-                                    logs / (name + ".log"), 1200)))
+            for line in lines:
+                try:
+                    test, seeds = sys_line(line)
+                except ValueError:
+                    checks.append(("sys-list-%d-%d" % (n, f), lambda line=line:
+                                   unparsed(line, logs / ("sys-list-%d-%d.log" % (n, f)))))
+                    continue
+                for index, seed in enumerate(seeds):
+                    name = "sys-%s-%d-%d" % (test, n, f)
+                    if index:
+                        name += "-s%d" % seed
+                    sys_builds[name] = (n, f)
+                    checks.append((name, lambda sub=sub, n=n, f=f, test=test, seed=seed,
+                                   name=name:
+                                   make("sys-run", sub, ["SYS_TESTS=" + test, "NPH=%d" % n,
+                                                     "FINE_W=%d" % f, "SEED=%d" % seed],
+                                        logs / (name + ".log"), 1200)))
 
     # The servo testbench in the simulator's Verilator-compatible mode
     checks.append(("sim-unit-servo", lambda: make("unit-sim", build / "sim", ["U=servo"],
@@ -150,6 +176,10 @@ def main():
 
     if args.only:
         checks = [c for c in checks if args.only in c[0]]
+    if args.list:
+        for name, _ in checks:
+            print(name)
+        return 0
 
     known = known_issues()
     passed = failed = 0
@@ -157,10 +187,8 @@ def main():
 
     # System builds are shared by their tests, so build them first
     prebuild = []
-    if sys_list.exists() and not args.only:
-        for (n, f) in [DEFAULT] + list(SYS_SIDE_BUILDS):
-            sub = build / ("s%d%d" % (n, f))
-            prebuild.append(((n, f), sub))
+    for (n, f) in sorted(set(sys_builds[name] for name, _ in checks if name in sys_builds)):
+        prebuild.append(((n, f), build / ("s%d%d" % (n, f))))
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pre = {pool.submit(make, str(sub / "sys" / "Vsys"), sub,
                            ["NPH=%d" % n, "FINE_W=%d" % f],

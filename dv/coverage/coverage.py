@@ -305,11 +305,14 @@ def main():
         folder = out / "sys"
         if build("Vsys", ROOT / "dv" / "sys" / "sys.f", "vp_top", "vp_cov_snapshot", ["--vpi"],
                  folder, args):
-            for test in sys_list.read_text().splitlines():
-                test = test.split("#", 1)[0].strip()
-                if test:
+            # Each test at its first listed seed, or the CI seed
+            for line in sys_list.read_text().splitlines():
+                words = line.split("#", 1)[0].split()
+                if words:
+                    test = words[0]
+                    seed = words[1] if len(words) > 1 else str(args.seed)
                     runs.append(("sys " + test, folder / "obj" / "Vsys",
-                                 ["--test", test, "--seed", str(args.seed)],
+                                 ["--test", test, "--seed", seed],
                                  folder / ("run_" + test), SYS_TIMEOUT))
         else:
             print("BUILD FAIL system testbench, measured without it (log %s)"
