@@ -31,47 +31,47 @@ module vp_link_rx
   // Constants
   // ===========================================================================
 
-  localparam int unsigned PhaseW = $clog2(BIT_CYCLES);
-  localparam int unsigned BitW = $clog2(SYNC_BITS);
-  localparam int unsigned FrameW = $bits(frame_t);
-  localparam int unsigned HdrW = $bits(frame_type_e) + 2 + SEQ_W;
-  localparam int unsigned MidSlack = 2;
-  localparam int unsigned SecondChip = CHIP_CYCLES + CHIP_CYCLES / 2;
+  localparam int unsigned PHASE_W = $clog2(BIT_CYCLES);
+  localparam int unsigned BIT_W = $clog2(SYNC_BITS);
+  localparam int unsigned FRAME_W = $bits(frame_t);
+  localparam int unsigned HDR_W = $bits(frame_type_e) + 2 + SEQ_W;
+  localparam int unsigned MID_SLACK = 2;
+  localparam int unsigned SECOND_CHIP = CHIP_CYCLES + CHIP_CYCLES / 2;
 
   // Sample phases, counted from the chip boundary that opens a bit
-  localparam logic [PhaseW-1:0] PhaseFirstChip = PhaseW'(CHIP_CYCLES / 2);
-  localparam logic [PhaseW-1:0] PhaseMid = PhaseW'(CHIP_CYCLES);
-  localparam logic [PhaseW-1:0] PhaseMidOpen = PhaseW'(CHIP_CYCLES - MidSlack);
-  localparam logic [PhaseW-1:0] PhaseMidClose = PhaseW'(CHIP_CYCLES + MidSlack);
-  localparam logic [PhaseW-1:0] PhaseSecondChip = PhaseW'(SecondChip);
-  localparam logic [PhaseW-1:0] PhaseLast = PhaseW'(BIT_CYCLES - 1);
+  localparam logic [PHASE_W-1:0] PHASE_FIRST_CHIP = PHASE_W'(CHIP_CYCLES / 2);
+  localparam logic [PHASE_W-1:0] PHASE_MID = PHASE_W'(CHIP_CYCLES);
+  localparam logic [PHASE_W-1:0] PHASE_MID_OPEN = PHASE_W'(CHIP_CYCLES - MID_SLACK);
+  localparam logic [PHASE_W-1:0] PHASE_MID_CLOSE = PHASE_W'(CHIP_CYCLES + MID_SLACK);
+  localparam logic [PHASE_W-1:0] PHASE_SECOND_CHIP = PHASE_W'(SECOND_CHIP);
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(BIT_CYCLES - 1);
 
   // Bits that end a checked field
-  localparam logic [BitW-1:0] BitPreambleEnd = BitW'(PRE_BITS);
-  localparam logic [BitW-1:0] BitTypeLast = BitW'(PRE_BITS + 1);
-  localparam logic [BitW-1:0] BitNactLast = BitW'(PRE_BITS + HdrW + NACT_W - 1);
-  localparam logic [BitW-1:0] BitCmdNLast = BitW'(PRE_BITS + HdrW + NACT_W + 2 + NACT_W - 1);
+  localparam logic [BIT_W-1:0] BIT_PREAMBLE_END = BIT_W'(PRE_BITS);
+  localparam logic [BIT_W-1:0] BIT_TYPE_LAST = BIT_W'(PRE_BITS + 1);
+  localparam logic [BIT_W-1:0] BIT_NACT_LAST = BIT_W'(PRE_BITS + HDR_W + NACT_W - 1);
+  localparam logic [BIT_W-1:0] BIT_CMD_N_LAST = BIT_W'(PRE_BITS + HDR_W + NACT_W + 2 + NACT_W - 1);
 
   // Frame layout per type
-  localparam logic [BitW-1:0] SyncCrcFirst = BitW'(SYNC_BITS - CRC_W);
-  localparam logic [BitW-1:0] ReqCrcFirst = BitW'(CAL_REQ_BITS - CRC_W);
-  localparam logic [BitW-1:0] RespCrcFirst = BitW'(CAL_RESP_BITS - CRC_W);
-  localparam logic [BitW-1:0] SyncLast = BitW'(SYNC_BITS - 1);
-  localparam logic [BitW-1:0] ReqLast = BitW'(CAL_REQ_BITS - 1);
-  localparam logic [BitW-1:0] RespLast = BitW'(CAL_RESP_BITS - 1);
+  localparam logic [BIT_W-1:0] SYNC_CRC_FIRST = BIT_W'(SYNC_BITS - CRC_W);
+  localparam logic [BIT_W-1:0] REQ_CRC_FIRST = BIT_W'(CAL_REQ_BITS - CRC_W);
+  localparam logic [BIT_W-1:0] RESP_CRC_FIRST = BIT_W'(CAL_RESP_BITS - CRC_W);
+  localparam logic [BIT_W-1:0] SYNC_LAST = BIT_W'(SYNC_BITS - 1);
+  localparam logic [BIT_W-1:0] REQ_LAST = BIT_W'(CAL_REQ_BITS - 1);
+  localparam logic [BIT_W-1:0] RESP_LAST = BIT_W'(CAL_RESP_BITS - 1);
 
   // A frame holds the line low for up to two chips, and each sampled edge can
   // slip by one cycle. A longer low run is taken as idle line.
-  localparam int unsigned IdleCycles = BIT_CYCLES + 4;
-  localparam int unsigned IdleW = $clog2(IdleCycles + 1);
+  localparam int unsigned IDLE_CYCLES = BIT_CYCLES + 4;
+  localparam int unsigned IDLE_W = $clog2(IDLE_CYCLES + 1);
 
   // The gap counter starts after the second-chip check of the last bit. Hunting
   // resumes a few cycles before the nominal end of the gap, so that a jittered
   // edge at the minimum gap is still taken.
-  localparam int unsigned GapSlack = 3;
-  localparam int unsigned GapHunt = BIT_CYCLES + MIN_GAP_BITS * BIT_CYCLES - GapSlack;
-  localparam int unsigned GapW = $clog2(GapHunt);
-  localparam logic [GapW-1:0] GapLast = GapW'(GapHunt - SecondChip - 2);
+  localparam int unsigned GAP_SLACK = 3;
+  localparam int unsigned GAP_HUNT = BIT_CYCLES + MIN_GAP_BITS * BIT_CYCLES - GAP_SLACK;
+  localparam int unsigned GAP_W = $clog2(GAP_HUNT);
+  localparam logic [GAP_W-1:0] GAP_LAST = GAP_W'(GAP_HUNT - SECOND_CHIP - 2);
 
   // ===========================================================================
   // Types
@@ -87,27 +87,27 @@ module vp_link_rx
   } rx_state_e;
 
   typedef struct packed {
-    rx_state_e         state;
-    logic [PhaseW-1:0] phase;
-    logic [BitW-1:0]   bit_index;
-    logic              chip;
-    logic              mid_seen;
-    logic [FrameW-1:0] fields;
-    logic [CRC_W-1:0]  crc;
-    frame_type_e       ftype;
-    logic              partial;
-    logic              pair_wait;
-    time_t             ts;
-    logic              ts_ok;
-    logic              code_ok;
-    logic [GapW-1:0]   gap;
-    logic              tdc_valid;
-    time_t             tdc_ts;
-    logic              edge_seen;
-    logic              done;
+    rx_state_e          state;
+    logic [PHASE_W-1:0] phase;
+    logic [BIT_W-1:0]   bit_index;
+    logic               chip;
+    logic               mid_seen;
+    logic [FRAME_W-1:0] fields;
+    logic [CRC_W-1:0]   crc;
+    frame_type_e        ftype;
+    logic               partial;
+    logic               pair_wait;
+    time_t              ts;
+    logic               ts_ok;
+    logic               code_ok;
+    logic [GAP_W-1:0]   gap;
+    logic               tdc_valid;
+    time_t              tdc_ts;
+    logic               edge_seen;
+    logic               done;
   } rx_dec_t;
 
-  localparam rx_dec_t DecReset = '{
+  localparam rx_dec_t DEC_RESET = '{
       state: RX_OFF,
       ftype: FT_SYNC,
       crc: CRC_INIT,
@@ -119,38 +119,38 @@ module vp_link_rx
   // Signals
   // ===========================================================================
 
-  logic                line_s;
-  logic    [IdleW-1:0] low_run_d;
-  logic    [IdleW-1:0] low_run_q;
-  logic                line_idle;
-  logic                line_rise;
-  logic                idle_clk_en;
-  logic                idle_clk;
+  logic                 line_s;
+  logic    [IDLE_W-1:0] low_run_d;
+  logic    [IDLE_W-1:0] low_run_q;
+  logic                 line_idle;
+  logic                 line_rise;
+  logic                 idle_clk_en;
+  logic                 idle_clk;
 
-  rx_dec_t             dec_d;
-  rx_dec_t             dec_q;
-  logic                dec_work;
-  logic                dec_clk_en;
-  logic                dec_clk;
+  rx_dec_t              dec_d;
+  rx_dec_t              dec_q;
+  logic                 dec_work;
+  logic                 dec_clk_en;
+  logic                 dec_clk;
 
-  time_t               tdc_ts;
-  logic                armed;
-  logic                mid_frame;
-  logic                start_lead;
-  logic                start_partial;
+  time_t                tdc_ts;
+  logic                 armed;
+  logic                 mid_frame;
+  logic                 start_lead;
+  logic                 start_partial;
 
-  logic                in_bit;
-  logic                mid_found;
-  logic                mid_missing;
-  logic                second_bad;
-  logic                malformed;
-  logic                violation;
-  logic                complete;
-  logic                store_bit;
-  logic    [ BitW-1:0] crc_first;
-  logic    [ BitW-1:0] last_bit;
-  logic    [CRC_W-1:0] crc_next;
-  nact_t               field_n;
+  logic                 in_bit;
+  logic                 mid_found;
+  logic                 mid_missing;
+  logic                 second_bad;
+  logic                 malformed;
+  logic                 violation;
+  logic                 complete;
+  logic                 store_bit;
+  logic    [ BIT_W-1:0] crc_first;
+  logic    [ BIT_W-1:0] last_bit;
+  logic    [ CRC_W-1:0] crc_next;
+  nact_t                field_n;
 
   // ===========================================================================
   // Line sampler
@@ -172,7 +172,7 @@ module vp_link_rx
 
   // Kept running while the decoder is off, so that an enable that rises in
   // the middle of a frame is recognized.
-  assign line_idle = (low_run_q == IdleW'(IdleCycles));
+  assign line_idle = (low_run_q == IDLE_W'(IDLE_CYCLES));
   assign line_rise = line_s && (low_run_q != '0);
 
   always_comb begin
@@ -187,7 +187,7 @@ module vp_link_rx
   assign idle_clk_en = (low_run_d != low_run_q);
 
   vp_clock_gate #(
-      .FLOPS(IdleW)
+      .FLOPS(IDLE_W)
   ) u_idle_gate (
       .clk_i    (clk_i),
       .en_i     (idle_clk_en),
@@ -197,7 +197,7 @@ module vp_link_rx
 
   always_ff @(posedge idle_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_run_q <= IdleW'(IdleCycles);
+      low_run_q <= IDLE_W'(IDLE_CYCLES);
     end else begin
       low_run_q <= low_run_d;
     end
@@ -222,25 +222,25 @@ module vp_link_rx
 
   assign in_bit = (dec_q.state == RX_BIT);
 
-  assign mid_found = in_bit && !dec_q.mid_seen && (dec_q.phase >= PhaseMidOpen) &&
-      (dec_q.phase <= PhaseMidClose) && (line_s != dec_q.chip);
-  assign mid_missing = in_bit && !dec_q.mid_seen && (dec_q.phase == PhaseMidClose) &&
+  assign mid_found = in_bit && !dec_q.mid_seen && (dec_q.phase >= PHASE_MID_OPEN) &&
+      (dec_q.phase <= PHASE_MID_CLOSE) && (line_s != dec_q.chip);
+  assign mid_missing = in_bit && !dec_q.mid_seen && (dec_q.phase == PHASE_MID_CLOSE) &&
       (line_s == dec_q.chip);
-  assign second_bad = in_bit && (dec_q.phase == PhaseSecondChip) && (line_s == dec_q.chip);
+  assign second_bad = in_bit && (dec_q.phase == PHASE_SECOND_CHIP) && (line_s == dec_q.chip);
 
   always_comb begin
     unique case (dec_q.ftype)
       FT_CAL_REQ: begin
-        crc_first = ReqCrcFirst;
-        last_bit  = ReqLast;
+        crc_first = REQ_CRC_FIRST;
+        last_bit  = REQ_LAST;
       end
       FT_CAL_RESP: begin
-        crc_first = RespCrcFirst;
-        last_bit  = RespLast;
+        crc_first = RESP_CRC_FIRST;
+        last_bit  = RESP_LAST;
       end
       default: begin
-        crc_first = SyncCrcFirst;
-        last_bit  = SyncLast;
+        crc_first = SYNC_CRC_FIRST;
+        last_bit  = SYNC_LAST;
       end
     endcase
   end
@@ -250,21 +250,21 @@ module vp_link_rx
 
   always_comb begin
     malformed = 1'b0;
-    if (dec_q.bit_index < BitPreambleEnd) begin
+    if (dec_q.bit_index < BIT_PREAMBLE_END) begin
       malformed = (dec_q.chip != PREAMBLE[2'(PRE_BITS-1)-dec_q.bit_index[1:0]]);
-    end else if (dec_q.bit_index == BitTypeLast) begin
+    end else if (dec_q.bit_index == BIT_TYPE_LAST) begin
       malformed = ({dec_q.fields[0], dec_q.chip} == FT_RSVD);
-    end else if (dec_q.bit_index == BitNactLast && dec_q.ftype == FT_SYNC) begin
+    end else if (dec_q.bit_index == BIT_NACT_LAST && dec_q.ftype == FT_SYNC) begin
       malformed = (field_n == '0) || (field_n > nact_t'(MAX_N));
-    end else if (dec_q.bit_index == BitCmdNLast && dec_q.ftype == FT_SYNC) begin
+    end else if (dec_q.bit_index == BIT_CMD_N_LAST && dec_q.ftype == FT_SYNC) begin
       malformed = dec_q.fields[NACT_W] && ((field_n == '0) || (field_n > nact_t'(MAX_N)));
     end
   end
 
-  assign store_bit = (dec_q.bit_index >= BitPreambleEnd) && (dec_q.bit_index < crc_first);
+  assign store_bit = (dec_q.bit_index >= BIT_PREAMBLE_END) && (dec_q.bit_index < crc_first);
   assign violation = (in_bit && dec_q.partial) || mid_missing || second_bad ||
       (mid_found && malformed);
-  assign complete = in_bit && (dec_q.phase == PhaseSecondChip) && !second_bad &&
+  assign complete = in_bit && (dec_q.phase == PHASE_SECOND_CHIP) && !second_bad &&
       (dec_q.bit_index == last_bit);
 
   vp_crc16 u_crc (
@@ -294,7 +294,7 @@ module vp_link_rx
         RX_OFF, RX_PARTIAL, RX_WAIT_IDLE, RX_HUNT: begin
           if (start_lead || start_partial) begin
             dec_d.state     = RX_BIT;
-            dec_d.phase     = PhaseW'(1);
+            dec_d.phase     = PHASE_W'(1);
             dec_d.bit_index = '0;
             dec_d.chip      = 1'b0;
             dec_d.mid_seen  = 1'b0;
@@ -327,7 +327,7 @@ module vp_link_rx
 
         RX_BIT: begin
           // Bit clock
-          if (dec_q.phase == PhaseLast) begin
+          if (dec_q.phase == PHASE_LAST) begin
             dec_d.phase     = '0;
             dec_d.bit_index = dec_q.bit_index + 1'b1;
             dec_d.mid_seen  = 1'b0;
@@ -344,21 +344,21 @@ module vp_link_rx
             end
           end
 
-          if (dec_q.phase == PhaseFirstChip) begin
+          if (dec_q.phase == PHASE_FIRST_CHIP) begin
             dec_d.chip = line_s;
           end
 
           // Mid-bit transition decides the bit and realigns the phase
           if (mid_found) begin
-            dec_d.phase    = PhaseMid + 1'b1;
+            dec_d.phase    = PHASE_MID + 1'b1;
             dec_d.mid_seen = 1'b1;
             if (store_bit) begin
-              dec_d.fields = {dec_q.fields[FrameW-2:0], dec_q.chip};
+              dec_d.fields = {dec_q.fields[FRAME_W-2:0], dec_q.chip};
             end
-            if (dec_q.bit_index >= BitPreambleEnd) begin
+            if (dec_q.bit_index >= BIT_PREAMBLE_END) begin
               dec_d.crc = crc_next;
             end
-            if (dec_q.bit_index == BitTypeLast) begin
+            if (dec_q.bit_index == BIT_TYPE_LAST) begin
               dec_d.ftype = frame_type_e'({dec_q.fields[0], dec_q.chip});
             end
           end
@@ -380,7 +380,7 @@ module vp_link_rx
           dec_d.gap = dec_q.gap + 1'b1;
           if (line_rise) begin
             dec_d.state = RX_WAIT_IDLE;
-          end else if (dec_q.gap == GapLast) begin
+          end else if (dec_q.gap == GAP_LAST) begin
             dec_d.state = RX_HUNT;
           end
         end
@@ -419,7 +419,7 @@ module vp_link_rx
 
   always_ff @(posedge dec_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_q <= DecReset;
+      dec_q <= DEC_RESET;
     end else begin
       dec_q <= dec_d;
     end
@@ -445,11 +445,11 @@ module vp_link_rx
           result_o.frame = frame_t'(dec_q.fields);
         end
         FT_CAL_REQ: begin
-          result_o.frame = frame_t'({dec_q.fields[HdrW-1:0], {(FrameW - HdrW) {1'b0}}});
+          result_o.frame = frame_t'({dec_q.fields[HDR_W-1:0], {(FRAME_W - HDR_W) {1'b0}}});
         end
         FT_CAL_RESP: begin
           result_o.frame = frame_t'({
-            dec_q.fields[HdrW+CORR_W-1:CORR_W], {(NACT_W + CMD_W) {1'b0}}, dec_q.fields[CORR_W-1:0]
+            dec_q.fields[HDR_W+CORR_W-1:CORR_W], {(NACT_W + CMD_W) {1'b0}}, dec_q.fields[CORR_W-1:0]
           });
         end
         default: begin
@@ -484,8 +484,8 @@ module vp_link_rx
   `VP_ASSERT(CrcNeedsCode_A, done_o && !result_o.code_ok |-> !result_o.crc_ok, clk_i, rst_ni)
   `VP_ASSERT(StampNeedsPair_A, done_o && !result_o.ts_ok |-> result_o.ts == '0, clk_i, rst_ni)
   `VP_ASSERT(StateLegal_A, state_legal, clk_i, rst_ni)
-  `VP_ASSERT(PhaseRange_A, dec_q.phase <= PhaseLast, clk_i, rst_ni)
-  `VP_ASSERT(BitRange_A, dec_q.bit_index <= SyncLast, clk_i, rst_ni)
+  `VP_ASSERT(PhaseRange_A, dec_q.phase <= PHASE_LAST, clk_i, rst_ni)
+  `VP_ASSERT(BitRange_A, dec_q.bit_index <= SYNC_LAST, clk_i, rst_ni)
   `VP_ASSERT(TdcSpacing_A, dec_q.tdc_valid |-> !tdc_valid_i, clk_i, rst_ni)
   `VP_ASSERT(DecGateHolds_A, !dec_clk_en |-> dec_d == dec_q, clk_i, rst_ni)
   `VP_ASSERT(IdleGateHolds_A, !idle_clk_en |-> low_run_d == low_run_q, clk_i, rst_ni)
