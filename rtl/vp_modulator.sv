@@ -49,58 +49,12 @@ module vp_modulator
 );
 
   // ===========================================================================
-  // Widths and leads
+  // Widths
   // ===========================================================================
 
   localparam int unsigned DUTY_W = 16;
   localparam int unsigned INDEX_LSB = 16;
   localparam int unsigned INDEX_W = 8;
-  localparam int unsigned DT_W = 16;
-  localparam int unsigned SUM_W = DT_W + 1;
-  localparam int unsigned HIGH_EDGES = 2;
-  localparam int unsigned LOW_EDGES = 3;
-
-  // A period with its offset steps is under twice the period word, so its
-  // length is taken from the low bits of the valley difference
-  localparam int unsigned LEN_W = PERIOD_INT_W + 1;
-
-  // Edge times are worked out relative to the valley. Every such offset, and
-  // every difference that is compared, stays within a period and a half plus
-  // a dead time, below 2^(NEAR_W - 1).
-  localparam int unsigned NEAR_W = PERIOD_INT_W + 3;
-  localparam int unsigned UPPER_W = TIME_W - NEAR_W;
-
-  typedef logic signed [NEAR_W-1:0] near_t;
-
-  localparam logic [DT_W-1:0] COARSE_STEP = DT_W'(1) << FINE_W;
-  localparam logic [DT_W-1:0] MINP_FLOOR = DT_W'(2) << FINE_W;
-
-  // A low-side turn-on older than this lies before V - MINP for every MINP,
-  // so it clamps as any older one. Keeping it no older holds the modular
-  // compares valid through long runs at 0 %.
-  localparam time_t LOW_AGE_MAX = TIME_W'(1) << DT_W;
-  localparam near_t LOW_AGE_BACK = -near_t'(LOW_AGE_MAX);
-
-  // ===========================================================================
-  // Time arithmetic
-  // ===========================================================================
-
-  // Valley plus an offset. The upper bits come from a carry select between
-  // values registered ahead, so no carry runs through all 32 bits.
-  function automatic time_t add_valley(time_t valley, logic [UPPER_W-1:0] up,
-                                       logic [UPPER_W-1:0] down, near_t offset);
-    logic [   NEAR_W:0] low;
-    logic [UPPER_W-1:0] upper;
-    low = {1'b0, valley[NEAR_W-1:0]} + {1'b0, offset};
-    if (low[NEAR_W] && !offset[NEAR_W-1]) begin
-      upper = up;
-    end else if (!low[NEAR_W] && offset[NEAR_W-1]) begin
-      upper = down;
-    end else begin
-      upper = valley[TIME_W-1:NEAR_W];
-    end
-    return {upper, low[NEAR_W-1:0]};
-  endfunction
 
   // ===========================================================================
   // Duty stream intake
@@ -185,451 +139,77 @@ module vp_modulator
   assign pick_valid  = |ready_jobs;
 
   // Operands of the picked phase
-  time_t              pick_valley;
-  logic  [ LEN_W-1:0] pick_next;
-  pint_t              pick_len;
-  logic  [DUTY_W-1:0] pick_duty;
-  logic               pick_saw;
-  logic  [  DT_W-1:0] pick_dt_h;
-  logic  [  DT_W-1:0] pick_dt_l;
-  logic  [  DT_W-1:0] pick_minp;
-  logic               pick_high;
-  time_t              pick_low_on;
-  logic               pick_start;
+  mod_job_t              pick_job;
+  time_t                 pick_next;
+  pint_t                 pick_len;
+  logic     [DUTY_W-1:0] pick_duty;
+  logic     [  DT_W-1:0] pick_minp;
+  time_t                 pick_low_on;
 
   always_comb begin
-    pick_valley = '0;
-    pick_next   = '0;
-    pick_len    = '0;
-    pick_duty   = '0;
-    pick_saw    = 1'b0;
-    pick_dt_h   = '0;
-    pick_dt_l   = '0;
-    pick_minp   = '0;
-    pick_high   = 1'b0;
-    pick_low_on = '0;
-    pick_start  = 1'b0;
+    pick_job       = '0;
+    pick_job.phase = pick_onehot;
+    pick_next      = '0;
+    pick_len       = '0;
+    pick_duty      = '0;
+    pick_minp      = '0;
+    pick_low_on    = '0;
     for (int i = 0; i < NPH; i++) begin
       if (pick_onehot[i]) begin
-        pick_valley = per_valley_i[i];
-        pick_next   = per_next_i[i][LEN_W-1:0];
-        pick_len    = per_len_i[i];
-        pick_duty   = commit_duty_q[i];
-        pick_saw    = commit_saw_q[i];
-        pick_dt_h   = commit_dt_h_q[i];
-        pick_dt_l   = commit_dt_l_q[i];
-        pick_minp   = commit_minp_q[i];
-        pick_high   = high_at_valley_q[i];
-        pick_low_on = low_on_q[i];
-        pick_start  = commit_start_q[i];
+        pick_job.valley = per_valley_i[i];
+        pick_job.saw    = commit_saw_q[i];
+        pick_job.dt_h   = commit_dt_h_q[i];
+        pick_job.dt_l   = commit_dt_l_q[i];
+        pick_job.high   = high_at_valley_q[i];
+        pick_job.start  = commit_start_q[i];
+        pick_next       = per_next_i[i];
+        pick_len        = per_len_i[i];
+        pick_duty       = commit_duty_q[i];
+        pick_minp       = commit_minp_q[i];
+        pick_low_on     = low_on_q[i];
       end
     end
   end
 
   // ===========================================================================
-  // Stage A: operands
+  // Edge pipeline
   // ===========================================================================
 
-  logic               a_valid_q;
-  logic  [   NPH-1:0] a_phase_q;
-  time_t              a_valley_q;
-  logic  [ LEN_W-1:0] a_next_q;
-  pint_t              a_len_q;
-  logic  [DUTY_W-1:0] a_duty_q;
-  logic               a_saw_q;
-  logic  [  DT_W-1:0] a_dt_h_q;
-  logic  [  DT_W-1:0] a_dt_l_q;
-  logic  [  DT_W-1:0] a_minp_q;
-  logic               a_high_q;
-  time_t              a_low_on_q;
-  logic               a_start_q;
+  logic  [NPH-1:0] done;
+  logic            done_high;
+  time_t           done_low_on;
+  logic            edges_busy;
+  logic            engine_en;
 
-  always_ff @(posedge engine_clk) begin
-    a_phase_q  <= pick_onehot;
-    a_valley_q <= pick_valley;
-    a_next_q   <= pick_next;
-    a_len_q    <= pick_len;
-    a_duty_q   <= pick_duty;
-    a_saw_q    <= pick_saw;
-    a_dt_h_q   <= pick_dt_h;
-    a_dt_l_q   <= pick_dt_l;
-    a_minp_q   <= pick_minp;
-    a_high_q   <= pick_high;
-    a_low_on_q <= pick_low_on;
-    a_start_q  <= pick_start;
-  end
-
-  // ===========================================================================
-  // Stage B: period length, dead times, multiply
-  // ===========================================================================
-
-  logic                b_valid_q;
-  logic  [    NPH-1:0] b_phase_q;
-  time_t               b_valley_q;
-  logic  [UPPER_W-1:0] b_valley_up_q;
-  logic  [UPPER_W-1:0] b_valley_down_q;
-  logic  [  LEN_W-1:0] b_len_q;
-  logic                b_saw_q;
-  logic  [   DT_W-1:0] b_dt_h_q;
-  logic  [   DT_W-1:0] b_dt_l_q;
-  logic  [   DT_W-1:0] b_minp_q;
-  logic                b_high_q;
-  time_t               b_age_q;
-  logic                b_start_q;
-
-  // A start takes the low-side turn-on at the valley
-  always_ff @(posedge engine_clk) begin
-    b_phase_q       <= a_phase_q;
-    b_valley_q      <= a_valley_q;
-    b_valley_up_q   <= a_valley_q[TIME_W-1:NEAR_W] + 1'b1;
-    b_valley_down_q <= a_valley_q[TIME_W-1:NEAR_W] - 1'b1;
-    b_len_q         <= a_next_q - a_valley_q[LEN_W-1:0];
-    b_saw_q         <= a_saw_q;
-    b_dt_h_q        <= (a_dt_h_q < COARSE_STEP) ? COARSE_STEP : a_dt_h_q;
-    b_dt_l_q        <= (a_dt_l_q < COARSE_STEP) ? COARSE_STEP : a_dt_l_q;
-    b_minp_q        <= (a_minp_q < MINP_FLOOR) ? MINP_FLOOR : a_minp_q;
-    b_high_q        <= a_high_q && !a_start_q;
-    b_age_q         <= a_start_q ? '0 : a_valley_q - a_low_on_q;
-    b_start_q       <= a_start_q;
-  end
-
-  pint_t c_width;
-
-  vp_mult_duty #(
+  vp_mod_edges #(
       .DUTY_W(DUTY_W)
-  ) u_mult (
-      .clk_i  (engine_clk),
-      .duty_i (a_duty_q),
-      .len_i  (a_len_q),
-      .width_o(c_width)
+  ) u_edges (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .test_en_i        (test_en_i),
+      .en_i             (engine_en),
+      .coarse_i         (coarse_i),
+      .pick_valid_i     (pick_valid),
+      .pick_job_i       (pick_job),
+      .pick_next_i      (pick_next),
+      .pick_len_i       (pick_len),
+      .pick_duty_i      (pick_duty),
+      .pick_minp_i      (pick_minp),
+      .pick_low_on_i    (pick_low_on),
+      .run_i            (commit_run_q),
+      .kill_i           (kill),
+      .dt_h_i           (commit_dt_h_q),
+      .dt_l_i           (commit_dt_l_q),
+      .done_o           (done),
+      .done_high_o      (done_high),
+      .done_low_on_o    (done_low_on),
+      .busy_o           (edges_busy),
+      .push_o           (push_o),
+      .push_high_count_o(push_high_count_o),
+      .push_high_o      (push_high_o),
+      .push_low_count_o (push_low_count_o),
+      .push_low_o       (push_low_o)
   );
-
-  // ===========================================================================
-  // Stage C: clamp thresholds, low-side turn-on
-  // ===========================================================================
-
-  logic                c_valid_q;
-  logic  [    NPH-1:0] c_phase_q;
-  time_t               c_valley_q;
-  logic  [UPPER_W-1:0] c_valley_up_q;
-  logic  [UPPER_W-1:0] c_valley_down_q;
-  logic  [  LEN_W-1:0] c_len_q;
-  logic                c_saw_q;
-  logic  [   DT_W-1:0] c_dt_h_q;
-  logic  [   DT_W-1:0] c_dt_l_q;
-  logic  [   DT_W-1:0] c_minp_q;
-  logic  [  SUM_W-1:0] c_high_min_q;
-  logic  [  SUM_W-1:0] c_low_min_q;
-  logic                c_high_q;
-  near_t               c_low_on_q;
-  logic                c_start_q;
-
-  always_ff @(posedge engine_clk) begin
-    c_phase_q <= b_phase_q;
-    c_valley_q <= b_valley_q;
-    c_valley_up_q <= b_valley_up_q;
-    c_valley_down_q <= b_valley_down_q;
-    c_len_q <= b_len_q;
-    c_saw_q <= b_saw_q;
-    c_dt_h_q <= b_dt_h_q;
-    c_dt_l_q <= b_dt_l_q;
-    c_minp_q <= b_minp_q;
-    c_high_min_q <= SUM_W'(b_dt_h_q) + SUM_W'(b_minp_q);
-    c_low_min_q <= SUM_W'(b_dt_l_q) + SUM_W'(b_minp_q);
-    c_high_q <= b_high_q;
-    c_low_on_q <= ($signed(
-        b_age_q
-    ) > $signed(
-        LOW_AGE_MAX
-    )) ? LOW_AGE_BACK : -near_t'(b_age_q[NEAR_W-1:0]);
-    c_start_q <= b_start_q;
-  end
-
-  // ===========================================================================
-  // Stage D: 0 % test, off-time, low-side guard
-  // ===========================================================================
-
-  logic                      d_valid_q;
-  logic        [    NPH-1:0] d_phase_q;
-  time_t                     d_valley_q;
-  logic        [UPPER_W-1:0] d_valley_up_q;
-  logic        [UPPER_W-1:0] d_valley_down_q;
-  logic                      d_saw_q;
-  logic        [   DT_W-1:0] d_dt_h_q;
-  logic        [   DT_W-1:0] d_dt_l_q;
-  logic        [  SUM_W-1:0] d_low_min_q;
-  logic                      d_high_q;
-  logic                      d_start_q;
-  near_t                     d_width_q;
-  near_t                     d_width_dt_l_q;
-  logic                      d_zero_q;
-  logic signed [    LEN_W:0] d_off_q;
-  near_t                     d_guard_q;
-  near_t                     d_low_on_q;
-
-  always_ff @(posedge engine_clk) begin
-    d_phase_q       <= c_phase_q;
-    d_valley_q      <= c_valley_q;
-    d_valley_up_q   <= c_valley_up_q;
-    d_valley_down_q <= c_valley_down_q;
-    d_saw_q         <= c_saw_q;
-    d_dt_h_q        <= c_dt_h_q;
-    d_dt_l_q        <= c_dt_l_q;
-    d_low_min_q     <= c_low_min_q;
-    d_high_q        <= c_high_q;
-    d_start_q       <= c_start_q;
-    d_width_q       <= near_t'(c_width);
-    d_width_dt_l_q  <= near_t'(c_width) + near_t'(c_dt_l_q);
-    d_zero_q        <= TIME_W'(c_width) < TIME_W'(c_high_min_q);
-    d_off_q         <= $signed({1'b0, c_len_q}) - $signed((LEN_W + 1)'(c_width));
-    d_guard_q       <= c_low_on_q + near_t'(c_minp_q);
-    d_low_on_q      <= c_low_on_q;
-  end
-
-  // ===========================================================================
-  // Stage E: 100 % tests, rise and fall
-  // ===========================================================================
-
-  near_t d_rise;
-
-  // Triangle rise relative to the valley
-  assign d_rise = near_t'(d_off_q) >>> 1;
-
-  logic                e_valid_q;
-  logic  [    NPH-1:0] e_phase_q;
-  time_t               e_valley_q;
-  logic  [UPPER_W-1:0] e_valley_up_q;
-  logic  [UPPER_W-1:0] e_valley_down_q;
-  logic                e_saw_q;
-  logic                e_high_q;
-  logic                e_start_q;
-  near_t               e_dt_h_q;
-  near_t               e_dt_l_q;
-  logic                e_zero_q;
-  logic                e_full_q;
-  logic                e_short_gap_q;
-  logic                e_guard_late_q;
-  near_t               e_guard_q;
-  near_t               e_guard_dt_h_q;
-  near_t               e_low_on_q;
-  near_t               e_rise_q;
-  near_t               e_rise_dt_h_q;
-  near_t               e_tri_fall_q;
-  near_t               e_tri_fall_dt_l_q;
-  near_t               e_saw_fall_q;
-  near_t               e_saw_fall_dt_l_q;
-
-  always_ff @(posedge engine_clk) begin
-    e_phase_q         <= d_phase_q;
-    e_valley_q        <= d_valley_q;
-    e_valley_up_q     <= d_valley_up_q;
-    e_valley_down_q   <= d_valley_down_q;
-    e_saw_q           <= d_saw_q;
-    e_high_q          <= d_high_q;
-    e_start_q         <= d_start_q;
-    e_dt_h_q          <= near_t'(d_dt_h_q);
-    e_dt_l_q          <= near_t'(d_dt_l_q);
-    e_zero_q          <= d_zero_q;
-    e_full_q          <= d_off_q < $signed((LEN_W + 1)'(d_low_min_q));
-    e_short_gap_q     <= d_rise < d_guard_q;
-    e_guard_late_q    <= d_guard_q > near_t'(0);
-    e_guard_q         <= d_guard_q;
-    e_guard_dt_h_q    <= d_guard_q + near_t'(d_dt_h_q);
-    e_low_on_q        <= d_low_on_q;
-    e_rise_q          <= d_rise;
-    e_rise_dt_h_q     <= d_rise + near_t'(d_dt_h_q);
-    e_tri_fall_q      <= d_rise + d_width_q;
-    e_tri_fall_dt_l_q <= d_rise + d_width_dt_l_q;
-    e_saw_fall_q      <= d_width_q;
-    e_saw_fall_dt_l_q <= d_width_dt_l_q;
-  end
-
-  // ===========================================================================
-  // Stage G: clamp and edge lists
-  // ===========================================================================
-
-  logic                   g_zero;
-  logic                   g_full;
-  near_t                  g_rise;
-  near_t                  g_rise_dt_h;
-  near_t                  g_fall;
-  near_t                  g_fall_dt_l;
-  logic  [ LOW_EDGES-1:0] low_valid;
-  near_t [ LOW_EDGES-1:0] low_time;
-  logic  [ LOW_EDGES-1:0] low_level;
-  logic  [HIGH_EDGES-1:0] high_valid;
-  near_t [HIGH_EDGES-1:0] high_time;
-  logic  [HIGH_EDGES-1:0] high_level;
-  near_t                  g_low_on_next;
-
-  always_comb begin
-    g_zero = e_zero_q;
-    g_full = !e_zero_q && (e_full_q || (!e_high_q && (e_saw_q ? e_guard_late_q : e_short_gap_q)));
-
-    // Rise and fall of the switch command
-    if (g_full) begin
-      g_rise      = e_guard_late_q ? e_guard_q : '0;
-      g_rise_dt_h = e_guard_late_q ? e_guard_dt_h_q : e_dt_h_q;
-    end else if (e_saw_q) begin
-      g_rise      = '0;
-      g_rise_dt_h = e_dt_h_q;
-    end else begin
-      g_rise      = e_rise_q;
-      g_rise_dt_h = e_rise_dt_h_q;
-    end
-    if (g_zero) begin
-      g_fall      = '0;
-      g_fall_dt_l = e_dt_l_q;
-    end else if (e_saw_q) begin
-      g_fall      = e_saw_fall_q;
-      g_fall_dt_l = e_saw_fall_dt_l_q;
-    end else begin
-      g_fall      = e_tri_fall_q;
-      g_fall_dt_l = e_tri_fall_dt_l_q;
-    end
-
-    // Low side: start turn-on, turn-off at the rise, turn-on after the fall
-    low_valid[0]  = e_start_q;
-    low_time[0]   = '0;
-    low_level[0]  = 1'b1;
-    low_valid[1]  = !g_zero && !e_high_q;
-    low_time[1]   = g_rise;
-    low_level[1]  = 1'b0;
-    low_valid[2]  = !g_full && (!g_zero || e_high_q);
-    low_time[2]   = g_fall_dt_l;
-    low_level[2]  = 1'b1;
-
-    // High side: turn-on after the rise, turn-off at the fall
-    high_valid[0] = !g_zero && !e_high_q;
-    high_time[0]  = g_rise_dt_h;
-    high_level[0] = 1'b1;
-    high_valid[1] = !g_full && (!g_zero || e_high_q);
-    high_time[1]  = g_fall;
-    high_level[1] = 1'b0;
-
-    // Low-side turn-on carried to the next period
-    g_low_on_next = low_valid[2] ? g_fall_dt_l : e_low_on_q;
-  end
-
-  // Pack the valid edges to the front, in time order
-  logic  [           1:0] high_count;
-  logic  [           1:0] low_count;
-  near_t [HIGH_EDGES-1:0] high_packed;
-  logic  [HIGH_EDGES-1:0] high_packed_level;
-  near_t [ LOW_EDGES-1:0] low_packed;
-  logic  [ LOW_EDGES-1:0] low_packed_level;
-
-  always_comb begin
-    high_count        = '0;
-    low_count         = '0;
-    high_packed       = '0;
-    high_packed_level = '0;
-    low_packed        = '0;
-    low_packed_level  = '0;
-    for (int k = 0; k < HIGH_EDGES; k++) begin
-      if (high_valid[k]) begin
-        high_packed[high_count[0]]       = high_time[k];
-        high_packed_level[high_count[0]] = high_level[k];
-        high_count                       = high_count + 1'b1;
-      end
-    end
-    for (int k = 0; k < LOW_EDGES; k++) begin
-      if (low_valid[k]) begin
-        low_packed[low_count]       = low_time[k];
-        low_packed_level[low_count] = low_level[k];
-        low_count                   = low_count + 1'b1;
-      end
-    end
-  end
-
-  logic                   g_valid_q;
-  logic  [       NPH-1:0] g_phase_q;
-  time_t                  g_valley_q;
-  logic  [   UPPER_W-1:0] g_valley_up_q;
-  logic  [   UPPER_W-1:0] g_valley_down_q;
-  logic  [           1:0] g_high_count_q;
-  near_t [HIGH_EDGES-1:0] g_high_q;
-  logic  [HIGH_EDGES-1:0] g_high_level_q;
-  logic  [           1:0] g_low_count_q;
-  near_t [ LOW_EDGES-1:0] g_low_q;
-  logic  [ LOW_EDGES-1:0] g_low_level_q;
-  logic                   g_high_next_q;
-  near_t                  g_low_on_next_q;
-
-  always_ff @(posedge engine_clk) begin
-    g_phase_q       <= e_phase_q;
-    g_valley_q      <= e_valley_q;
-    g_valley_up_q   <= e_valley_up_q;
-    g_valley_down_q <= e_valley_down_q;
-    g_high_count_q  <= high_count;
-    g_high_q        <= high_packed;
-    g_high_level_q  <= high_packed_level;
-    g_low_count_q   <= low_count;
-    g_low_q         <= low_packed;
-    g_low_level_q   <= low_packed_level;
-    g_high_next_q   <= g_full;
-    g_low_on_next_q <= g_low_on_next;
-  end
-
-  // ===========================================================================
-  // Stage H: edge times and push
-  // ===========================================================================
-
-  logic                   h_keep;
-  edge_t [HIGH_EDGES-1:0] h_high;
-  edge_t [ LOW_EDGES-1:0] h_low;
-  time_t                  h_low_on_next;
-
-  assign h_keep = g_valid_q && |(g_phase_q & commit_run_q & ~kill);
-
-  always_comb begin
-    for (int k = 0; k < HIGH_EDGES; k++) begin
-      h_high[k].t = add_valley(g_valley_q, g_valley_up_q, g_valley_down_q, g_high_q[k]);
-      h_high[k].level = g_high_level_q[k];
-    end
-    for (int k = 0; k < LOW_EDGES; k++) begin
-      h_low[k].t = add_valley(g_valley_q, g_valley_up_q, g_valley_down_q, g_low_q[k]);
-      h_low[k].level = g_low_level_q[k];
-    end
-    h_low_on_next = add_valley(g_valley_q, g_valley_up_q, g_valley_down_q, g_low_on_next_q);
-  end
-
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_o <= '0;
-    end else begin
-      push_o <= h_keep ? g_phase_q : '0;
-    end
-  end
-
-  always_ff @(posedge engine_clk) begin
-    push_high_count_o <= g_high_count_q;
-    push_high_o       <= h_high;
-    push_low_count_o  <= g_low_count_q;
-    push_low_o        <= h_low;
-  end
-
-  // ===========================================================================
-  // Stage valid bits
-  // ===========================================================================
-
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      b_valid_q <= 1'b0;
-      c_valid_q <= 1'b0;
-      d_valid_q <= 1'b0;
-      e_valid_q <= 1'b0;
-      g_valid_q <= 1'b0;
-    end else begin
-      a_valid_q <= pick_valid;
-      b_valid_q <= a_valid_q;
-      c_valid_q <= b_valid_q;
-      d_valid_q <= c_valid_q;
-      e_valid_q <= d_valid_q;
-      g_valid_q <= e_valid_q;
-    end
-  end
 
   // ===========================================================================
   // Phase control
@@ -657,9 +237,9 @@ module vp_modulator
         end
 
         // Job done
-        if (h_keep && g_phase_q[i]) begin
-          high_at_valley_q[i] <= g_high_next_q;
-          low_on_q[i]         <= h_low_on_next;
+        if (done[i]) begin
+          high_at_valley_q[i] <= done_high;
+          low_on_q[i]         <= done_low_on;
           carried_q[i]        <= 1'b1;
         end
 
@@ -713,120 +293,13 @@ module vp_modulator
         low_on_q
       }
   );
-  localparam int unsigned PIPE_FLOPS = $bits(
-      {
-        a_valid_q,
-        a_phase_q,
-        a_valley_q,
-        a_next_q,
-        a_len_q,
-        a_duty_q,
-        a_saw_q,
-        a_dt_h_q,
-        a_dt_l_q,
-        a_minp_q,
-        a_high_q,
-        a_low_on_q,
-        a_start_q,
-        b_valid_q,
-        b_phase_q,
-        b_valley_q,
-        b_valley_up_q,
-        b_valley_down_q,
-        b_len_q,
-        b_saw_q,
-        b_dt_h_q,
-        b_dt_l_q,
-        b_minp_q,
-        b_high_q,
-        b_age_q,
-        b_start_q,
-        c_valid_q,
-        c_phase_q,
-        c_valley_q,
-        c_valley_up_q,
-        c_valley_down_q,
-        c_len_q,
-        c_saw_q,
-        c_dt_h_q,
-        c_dt_l_q,
-        c_minp_q,
-        c_high_min_q,
-        c_low_min_q,
-        c_high_q,
-        c_low_on_q,
-        c_start_q,
-        d_valid_q,
-        d_phase_q,
-        d_valley_q,
-        d_valley_up_q,
-        d_valley_down_q,
-        d_saw_q,
-        d_dt_h_q,
-        d_dt_l_q,
-        d_low_min_q,
-        d_high_q,
-        d_start_q,
-        d_width_q,
-        d_width_dt_l_q,
-        d_zero_q,
-        d_off_q,
-        d_guard_q,
-        d_low_on_q,
-        e_valid_q,
-        e_phase_q,
-        e_valley_q,
-        e_valley_up_q,
-        e_valley_down_q,
-        e_saw_q,
-        e_high_q,
-        e_start_q,
-        e_dt_h_q,
-        e_dt_l_q,
-        e_zero_q,
-        e_full_q,
-        e_short_gap_q,
-        e_guard_late_q,
-        e_guard_q,
-        e_guard_dt_h_q,
-        e_low_on_q,
-        e_rise_q,
-        e_rise_dt_h_q,
-        e_tri_fall_q,
-        e_tri_fall_dt_l_q,
-        e_saw_fall_q,
-        e_saw_fall_dt_l_q,
-        g_valid_q,
-        g_phase_q,
-        g_valley_q,
-        g_valley_up_q,
-        g_valley_down_q,
-        g_high_count_q,
-        g_high_q,
-        g_high_level_q,
-        g_low_count_q,
-        g_low_q,
-        g_low_level_q,
-        g_high_next_q,
-        g_low_on_next_q
-      }
-  );
-  localparam int unsigned MULT_FLOPS = 2 * $bits(a_duty_q) + 2 * $bits(a_len_q);
-  localparam int unsigned PUSH_FLOPS = $bits(
-      {push_o, push_high_count_o, push_high_o, push_low_count_o, push_low_o}
-  );
-  localparam int unsigned ENGINE_FLOPS = PHASE_FLOPS + PIPE_FLOPS + MULT_FLOPS + PUSH_FLOPS;
 
-  logic engine_busy;
-  logic engine_en;
-
-  assign engine_busy = pick_valid || a_valid_q || b_valid_q || c_valid_q || d_valid_q ||
-      e_valid_q || g_valid_q || (push_o != '0);
-  assign engine_en = engine_busy || |commit_i || |valley_i ||
+  // The edge pipeline takes the same enable on its own gate
+  assign engine_en = pick_valid || edges_busy || |commit_i || |valley_i ||
       |(kill & (commit_run_q | running_q | carried_q | job_q));
 
   vp_clock_gate #(
-      .FLOPS(ENGINE_FLOPS)
+      .FLOPS(PHASE_FLOPS)
   ) u_engine_gate (
       .clk_i    (clk_i),
       .en_i     (engine_en),
@@ -846,127 +319,15 @@ module vp_modulator
     events_o[EV_AXIS_ERR] = beat && !beat_in_range;
   end
 
-  // Only the mode, dead times and minimum pulse of the configuration are read,
-  // only the low bits of the next valley, and the coarse count by the checks
+  // Only the mode, dead times and minimum pulse of the configuration are read
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, per_next_i, coarse_i};
+  assign unused_inputs = ^cfg_i;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-`ifndef VP_NO_SVA
-  // Edges reach the gate queues two cycles after the push stage, and an edge
-  // at the valley is chosen two cycles before the valley cycle
-  localparam int unsigned PUSH_LEAD = 4;
-
-  coarse_t push_slack;
-
-  // Edges of a period are queued before the gate outputs choose its valley
-  assign push_slack = g_valley_q[TIME_W-1:FINE_W] - coarse_i - COARSE_W'(PUSH_LEAD);
-
-  `VP_ASSERT(a_commit_lead_sufficient, h_keep |-> !push_slack[COARSE_W-1], clk_i, rst_ni)
   `VP_COVER(c_all_phases_commit, &commit_i, clk_i, rst_ni)
-  `VP_COVER(c_zero_clamp, e_valid_q && g_zero, clk_i, rst_ni)
-  `VP_COVER(c_full_clamp_entry, e_valid_q && g_full && !e_high_q, clk_i, rst_ni)
-  `VP_COVER(c_full_from_guard, e_valid_q && g_full && !e_high_q && e_guard_late_q, clk_i, rst_ni)
-  `VP_COVER(c_start, e_valid_q && e_start_q, clk_i, rst_ni)
-
-  // Checker state for the dead times: last off-edge pushed per leg
-  time_t [NPH-1:0] check_high_off_q;
-  time_t [NPH-1:0] check_low_off_q;
-  logic  [NPH-1:0] check_high_off_ok_q;
-  logic  [NPH-1:0] check_low_off_ok_q;
-  logic            check_dead_time_ok;
-
-  // Every on-edge pushed is at least the programmed dead time after the
-  // latest off-edge of the complementary leg, pushed now or earlier
-  always_comb begin
-    time_t            high_off;
-    time_t            low_off;
-    logic             high_off_ok;
-    logic             low_off_ok;
-    logic  [DT_W-1:0] dt_h;
-    logic  [DT_W-1:0] dt_l;
-    high_off           = '0;
-    low_off            = '0;
-    high_off_ok        = 1'b0;
-    low_off_ok         = 1'b0;
-    dt_h               = '0;
-    dt_l               = '0;
-    check_dead_time_ok = 1'b1;
-    for (int i = 0; i < NPH; i++) begin
-      if (g_phase_q[i]) begin
-        high_off    = check_high_off_q[i];
-        low_off     = check_low_off_q[i];
-        high_off_ok = check_high_off_ok_q[i];
-        low_off_ok  = check_low_off_ok_q[i];
-        dt_h        = commit_dt_h_q[i];
-        dt_l        = commit_dt_l_q[i];
-      end
-    end
-    for (int k = 0; k < HIGH_EDGES; k++) begin
-      if ((k < int'(g_high_count_q)) && h_high[k].level) begin
-        for (int j = 0; j < LOW_EDGES; j++) begin
-          if ((j < int'(g_low_count_q)) && !h_low[j].level && time_le(
-                  h_low[j].t, h_high[k].t
-              )) begin
-            low_off    = h_low[j].t;
-            low_off_ok = 1'b1;
-          end
-        end
-        if (low_off_ok && !time_le(low_off + TIME_W'(dt_h), h_high[k].t)) begin
-          check_dead_time_ok = 1'b0;
-        end
-      end
-    end
-    for (int k = 0; k < LOW_EDGES; k++) begin
-      if ((k < int'(g_low_count_q)) && h_low[k].level) begin
-        for (int j = 0; j < HIGH_EDGES; j++) begin
-          if ((j < int'(g_high_count_q)) && !h_high[j].level && time_le(
-                  h_high[j].t, h_low[k].t
-              )) begin
-            high_off    = h_high[j].t;
-            high_off_ok = 1'b1;
-          end
-        end
-        if (high_off_ok && !time_le(high_off + TIME_W'(dt_l), h_low[k].t)) begin
-          check_dead_time_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_high_off_ok_q <= '0;
-      check_low_off_ok_q  <= '0;
-    end else begin
-      for (int i = 0; i < NPH; i++) begin
-        if (h_keep && g_phase_q[i]) begin
-          for (int k = 0; k < HIGH_EDGES; k++) begin
-            if ((k < int'(g_high_count_q)) && !h_high[k].level) begin
-              check_high_off_q[i]    <= h_high[k].t;
-              check_high_off_ok_q[i] <= 1'b1;
-            end
-          end
-          for (int k = 0; k < LOW_EDGES; k++) begin
-            if ((k < int'(g_low_count_q)) && !h_low[k].level) begin
-              check_low_off_q[i]    <= h_low[k].t;
-              check_low_off_ok_q[i] <= 1'b1;
-            end
-          end
-        end
-        if (kill[i]) begin
-          check_high_off_ok_q[i] <= 1'b0;
-          check_low_off_ok_q[i]  <= 1'b0;
-        end
-      end
-    end
-  end
-
-  `VP_ASSERT(a_dead_time, h_keep |-> check_dead_time_ok, clk_i, rst_ni)
-`endif
 
   for (genvar i = 0; i < NPH; i++) begin : g_checks
     `VP_ASSERT(a_running_from_valley, $rose(running_q[i]) |-> $past(valley_i[i]), clk_i, rst_ni)
@@ -974,11 +335,7 @@ module vp_modulator
   end
 
   `VP_ASSERT(a_pick_onehot, $onehot0(pick_onehot), clk_i, rst_ni)
-  `VP_ASSERT(a_push_onehot, $onehot0(push_o), clk_i, rst_ni)
-  `VP_ASSERT_KNOWN(a_push_known, push_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_ready_known, s_axis_tready_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_hold_known, hold_o, clk_i, rst_ni)
-  `VP_ASSERT_KNOWN(a_pushed_edges_known, push_o != '0 ? {push_high_o, push_low_o} : '0, clk_i,
-                   rst_ni)
 
 endmodule

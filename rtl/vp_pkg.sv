@@ -186,6 +186,22 @@ package vp_pkg;
   } edge_t;
 
   // ===========================================================================
+  // Modulator job, carried through the edge pipeline
+  // ===========================================================================
+
+  localparam int unsigned DT_W = 16;
+
+  typedef struct packed {
+    logic [NPH-1:0]  phase;
+    time_t           valley;
+    logic            saw;
+    logic [DT_W-1:0] dt_h;
+    logic [DT_W-1:0] dt_l;
+    logic            high;
+    logic            start;
+  } mod_job_t;
+
+  // ===========================================================================
   // Gain and register fields
   // ===========================================================================
 

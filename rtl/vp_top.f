@@ -17,6 +17,7 @@ vp_servo.sv
 vp_planner_target.sv
 vp_planner.sv
 vp_carrier.sv
+vp_mod_edges.sv
 vp_modulator.sv
 vp_gate_out.sv
 vp_protect.sv
