@@ -2,15 +2,17 @@
 # synth.tcl : gatesyn script for one module at the slow corner
 # =============================================================================
 
-# Words: TOP FILE_LIST SDC OUT_DIR LIB_DIR THREADS [ideal_clock] [NAME=VALUE ..]
+# Words: TOP FILE_LIST SDC OUT_DIR LIB_DIR THREADS [ideal_clock] [stages]
+#        [NAME=VALUE ..]
 lassign $argv top file_list sdc_file out_dir lib_dir threads
 set ideal_clock 0
+set stages 0
 set defines {}
 foreach word [lrange $argv 6 end] {
-  if {$word eq "ideal_clock"} {
-    set ideal_clock 1
-  } else {
-    lappend defines $word
+  switch -- $word {
+    ideal_clock {set ideal_clock 1}
+    stages      {set stages 1}
+    default     {lappend defines $word}
   }
 }
 file mkdir $out_dir
@@ -91,7 +93,13 @@ if {$ideal_clock} {
   set_clock_latency 0 [get_clocks clk]
 }
 
-synthesize -removed [out removed.txt]
+# Inner stages guide the equivalence check and leave the netlist unchanged
+set synth_options [list -removed [out removed.txt]]
+if {$stages} {
+  file delete -force [out stages]
+  lappend synth_options -stages [out stages]
+}
+synthesize {*}$synth_options
 
 # -----------------------------------------------------------------------------
 # Reports

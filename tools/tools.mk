@@ -24,6 +24,9 @@ SYNTH_RUN      = mkdir -p $(4) && \
                  || { tail -20 $(4)/synth.log; exit 1; }; \
                  grep -h 'FLOW-040' $(4)/synth.log; cat $(4)/summary.txt
 
+# Router of the stock layout flow, by its full path (OPENROAD_EXE)
+ROUTER_EXE ?= $(shell command -v $(LAYPNR))
+
 # =============================================================================
 # Simulation of C++ harnesses in the Verilator-compatible mode
 # =============================================================================
@@ -36,3 +39,20 @@ SIM_VERILATE = mkdir -p $(2) && \
                  -F $(1) > $(2)/build.log 2>&1 \
                || { tail -40 $(2)/build.log; exit 1; }; \
                grep -h '^poppy: ' $(2)/build.log || true
+
+# =============================================================================
+# Gate-level runs and equivalence
+# =============================================================================
+
+# Four-state run of a testbench from unknown values, the cells' timing off:
+# $(call SIM_FOUR_STATE,top,output folder,sources)
+SIM_FOUR_STATE = mkdir -p $(2) && \
+                 $(POPPY) sim -nospecify --top $(1) --seed $(SEED) $(3) \
+                   > $(2)/$(1).log 2>&1 \
+                 || { tail -30 $(2)/$(1).log; exit 1; }; \
+                 tail -1 $(2)/$(1).log
+
+# Equivalence of a netlist of vp_top to the RTL, with the inner stages of its
+# synthesis as hints: $(call EQUIV_RUN,netlist,stages folder,output folder)
+EQUIV_RUN = tools/equiv.sh $(1) $(2) $(RTL_F) $(SYNTH_LIB_DIR) $(3) \
+              VP_NPH=$(NPH) VP_FINE_W=$(FINE_W)
