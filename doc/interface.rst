@@ -177,8 +177,9 @@ which payload fields are present.
    ==============  ====  =====================  ===============================================
    preamble        4     all                    4'b1011
    type            2     all                    0 SYNC, 1 CAL_REQ, 2 CAL_RESP, 3 reserved
-   flags           2     all                    [1] CORR_VALID, [0] CAL_FOLLOWS (SYNC only,
-                                                zero in calibration frames and ignored there)
+   flags           2     all                    SYNC: [1] CORR_VALID, [0] CAL_FOLLOWS.
+                                                CAL_RESP: [1] SETTLED, [0] zero.
+                                                CAL_REQ: zero. Zero bits are ignored
    sequence        8     all                    SYNC: frame sequence, +1 per frame.
                                                 CAL_REQ and CAL_RESP: exchange tag
    active count    6     SYNC                   N in force at this frame's own boundary, 1..32
@@ -669,12 +670,20 @@ forwarded. The transmitter places the leading edge at a clock edge, so its
 launch time has a fine part of 0. M periods must exceed the chain latency
 (about one frame length per hop) plus the window.
 
-A frame reported in cycle r is launched at the edge that starts cycle r + 23
-when ``dn_tx_o`` is idle. When a calibration request is still on the line,
-the frame waits for it and its minimum gap, and is launched 21 cycles after
-the earliest edge the gap allows. The residence is computed for the actual
-launch cycle, so the wait does not change the accuracy. The forwarded
-correction is formed as listed below.
+A SYNC frame reported in cycle r is launched at the edge that starts cycle
+r + 23, whatever calibration is in progress. ``dn_tx_o`` is always idle by
+then, because a calibration request is launched only while the upstream
+receiver has no frame in progress (section 12.3). A request and its minimum
+gap take 408 cycles, and a SYNC frame is reported at least 920 cycles after
+its leading edge was taken, so the request has left the line before the frame
+is reported. The residence of a forwarded frame is therefore its report
+latency plus 23 cycles, at every exchange count and every frame spacing that
+section 16 allows.
+
+A timestamp truncates the transition time to its fine step, so the transition
+lies on average half a fine step after it. The residence is measured from that
+centre and converted to master time with rounding, as listed below. Shifts
+round toward minus infinity as in section 6.1.
 
 .. table:: Forwarded correction
 
@@ -682,9 +691,9 @@ correction is formed as listed below.
    Step  Operation
    ====  ====================================================================
    1     res = launch − ts, in local fine steps
-   2     res_m = res − ((res · y) >> 28), in master fine steps
-   3     corr_out = corr + HOP + res_m · 2^(7 − FINE_W), saturated to
-         2^24 − 1
+   2     res_c = res · 2^(7 − FINE_W) − ((res · y + 2^(20 + FINE_W)) >>
+         (21 + FINE_W)) − 2^(6 − FINE_W), in correction units of master time
+   3     corr_out = corr + HOP + res_c, clamped to 0 .. 2^24 − 1
    ====  ====================================================================
 
 HOP is the hop delay in use (HOP_DELAY). y and HOP are taken 22 cycles
@@ -705,7 +714,8 @@ FREQ_SETTLED is set after reset, and again on CAL_CTRL.START. It is a run of
 SYNC frame and sends CAL_REQ on ``dn_tx_o`` after the minimum gap, at t1. The
 downstream module, whose upstream receiver is still on, timestamps the
 request (t2), sends CAL_RESP on ``up_tx_o`` at t3 with the turnaround
-t3 − t2 converted to master time, and keeps its upstream receiver on for
+t3 − t2 converted to master time and with SETTLED telling whether its own
+frequency estimate had settled, and keeps its upstream receiver on for
 CAL_HOLD_CYCLES so that the next request can follow at once. The requester
 timestamps the response on ``dn_rx_i`` at t4, with ``dn_rx_en_o`` high only
 while it calibrates. The hop delay is the sum of (t4 − t1) converted to
@@ -718,9 +728,9 @@ frame, flagged CAL_FOLLOWS, because the responder's hold may have ended. Each
 request carries a new exchange tag in its sequence field, the response
 returns it, and a response whose tag is not the one awaited is discarded. A
 run in progress keeps the old value in use until it completes and raises
-CAL_DONE. A forwarded SYNC frame has priority over a request on
-``dn_tx_o``. A module reset alone keeps working, because the hop above it is
-calibrated by its upstream neighbour.
+CAL_DONE. A request never delays a forwarded SYNC frame. A module reset
+alone keeps working, because the hop above it is calibrated by its upstream
+neighbour.
 
 12.3 Calibration runs
 ---------------------
@@ -734,19 +744,30 @@ start of a run to its end.
 
 The first request of a run and every repeated request wait for the next
 forwarded SYNC frame, without a time limit, and follow it with CAL_FOLLOWS
-set in that frame. After a good response the next request is sent at once. A
+set in that frame. After a good response the next request is ready at once. A
 forwarded SYNC frame launched while any request waits to be sent carries
 CAL_FOLLOWS, and the request follows it. The exchange tag is an 8-bit count
 that advances by one for every request, repeats included.
 
-A response is good when it is a CRC-valid CAL_RESP with the awaited tag,
-reported in cycles L + 1 to L + TIMEOUT, where L is the cycle in which the
-request was launched. A frame on ``dn_rx_i`` that is not CRC-valid fails the
-exchange at once. A CRC-valid frame of another type or with another tag is
-ignored, and the wait goes on. When no good response has been reported by
-cycle L + TIMEOUT, the exchange fails in cycle L + TIMEOUT + 1. A failed
-exchange is repeated, and the run fails at the failed exchange that follows
-RETRY repeats. The outcomes of a run are listed below.
+A ready request is launched at the first edge at which three conditions hold:
+``dn_tx_o`` is idle with its minimum gap passed, no SYNC frame waits to be
+forwarded, and the upstream receiver has no frame in progress. A frame is in
+progress from the cycle in which the receiver takes its leading edge, at most
+SYNC_STAGES + 2 cycles after the cycle of the transition, to the cycle in
+which the frame is reported or abandoned. The wait for these conditions has
+no time limit.
+
+A response is good when it is a CRC-valid CAL_RESP with the awaited tag and
+SETTLED set, reported in cycles L + 1 to L + TIMEOUT, where L is the cycle in
+which the request was launched. A CRC-valid CAL_RESP with the awaited tag and
+SETTLED clear ends the exchange as unsettled: the exchange is neither good nor
+failed, takes no retry, and is repeated after the next forwarded SYNC frame.
+A frame on ``dn_rx_i`` that is not CRC-valid fails the exchange at once. A
+CRC-valid frame of another type or with another tag is ignored, and the wait
+goes on. When no good or unsettled response has been reported by cycle
+L + TIMEOUT, the exchange fails in cycle L + TIMEOUT + 1. A failed exchange is
+repeated, and the run fails at the failed exchange that follows RETRY repeats.
+The outcomes of a run are listed below.
 
 .. table:: Calibration outcomes
 
@@ -767,10 +788,12 @@ HOP_DEFAULT, and a write to HOP_DEFAULT applies at once.
 12.4 Hop delay arithmetic
 -------------------------
 
-The hop delay of a done run is computed from its 2^LOG2 good exchanges as
-listed below. The round trips are summed in local fine steps and the
+The hop delay of a done run is computed from its N = 2^LOG2 good exchanges
+as listed below. The round trips are summed in local fine steps and the
 turnarounds in correction units, and y is taken after the last exchange.
-Shifts round toward minus infinity as in section 6.1.
+Each response timestamp t4 is taken at the centre of its fine step, as t2 is
+in the turnaround (section 12.5), so every exchange adds half a fine step to
+the round trip. Shifts round toward minus infinity as in section 6.1.
 
 .. table:: Hop delay arithmetic
 
@@ -779,10 +802,41 @@ Shifts round toward minus infinity as in section 6.1.
    ====  ====================================================================
    1     S_rtt = Σ (t4 − t1), in local fine steps
    2     S_turn = Σ turnaround, in correction units
-   3     S_m = S_rtt − ((S_rtt · y) >> 28)
-   4     D = S_m · 2^(7 − FINE_W) − S_turn
-   5     HOP = D >> (LOG2 + 1), clamped to 0 .. 2^24 − 1
+   3     S_c = S_rtt · 2^(7 − FINE_W) − ((S_rtt · y + 2^(20 + FINE_W)) >>
+         (21 + FINE_W)) + N · 2^(6 − FINE_W), in correction units
+   4     D = S_c − S_turn
+   5     HOP = (D + N) >> (LOG2 + 1), clamped to 0 .. 2^24 − 1
    ====  ====================================================================
+
+The bound on HOP minus the true hop delay H is built from four terms,
+with q the fine step, u the correction unit (2^-7 coarse step), σ_e the RMS
+edge jitter of the link and δy the error of a module's y against its true
+frequency offset from the master.
+
+.. table:: Hop delay error terms
+
+   =============================  ==========================  ===============================
+   Term                           Bound                       Reason
+   =============================  ==========================  ===============================
+   timestamp quantization         q / 2                       t2 and t4 each lie within half
+                                                              a fine step of their centres
+   rounding                       u                           turnaround, S_c and HOP are
+                                                              each rounded to a unit
+   jitter                         4 · σ_e / √(2N)             two jittered edges per
+                                                              exchange, averaged over N
+   frequency estimate             (T_rtt·\|δy_req\| +         round trip and turnaround
+                                  T_turn·\|δy_rsp\|) / 2      converted with y
+   =============================  ==========================  ===============================
+
+T_turn is about 406 cycles (845 ns) and T_rtt is T_turn plus twice the hop
+delay. The mean of HOP − H over many runs is within u plus the frequency
+term, because the first two terms average out when the jitter spreads each
+edge over more than a fine step. Every run is within the sum of the four
+bounds. With the reset values (N = 8) and 200 ps RMS jitter, the jitter term
+is 200 ps and the sum is 249 ps at FINE_W = 5 plus the frequency term, which
+is 9 ps when \|δy\| ≤ 10 ppm at both ends. A module answers with SETTLED only
+once its frequency estimate has settled (section 12.5), so δy_rsp is the
+settled error and never the full crystal offset.
 
 12.5 Responder
 --------------
@@ -792,8 +846,9 @@ except one that arrives while its previous response is in progress, which is
 not answered. A response is in progress from the report of its request to
 the end of its minimum gap. A request reported in cycle r is answered with a
 CAL_RESP launched at the edge that starts cycle r + 22 when ``up_tx_o`` is
-idle. The response carries the request's tag and the turnaround, formed as
-listed below with y taken 21 cycles before the launch.
+idle. The response carries the request's tag, the turnaround and SETTLED,
+formed as listed below with y and FREQ_SETTLED taken 21 cycles before the
+launch. The turnaround is measured from the centre of the fine step of t2.
 
 .. table:: Turnaround
 
@@ -801,8 +856,9 @@ listed below with y taken 21 cycles before the launch.
    Step  Operation
    ====  ====================================================================
    1     turn = t3 − t2, in local fine steps
-   2     turn_m = turn − ((turn · y) >> 28)
-   3     turnaround = turn_m · 2^(7 − FINE_W), clamped to 0 .. 2^24 − 1
+   2     turnaround = turn · 2^(7 − FINE_W) − ((turn · y + 2^(20 + FINE_W)) >>
+         (21 + FINE_W)) − 2^(6 − FINE_W), clamped to 0 .. 2^24 − 1
+   3     SETTLED = FREQ_SETTLED
    ====  ====================================================================
 
 The upstream receiver is held on from the report of the request until
@@ -1006,7 +1062,8 @@ resource is listed below.
    late active-count change and a         the late change is applied first and the
    command due at one boundary            command after it
    forwarded frame and calibration        the forwarded frame goes first, the request
-   request on dn_tx                       follows after the minimum gap
+   request on dn_tx                       follows after the minimum gap, and a request
+                                          never delays a forwarded frame
    fault and a pending edge in one cycle  the force wins and the edge is discarded
    software recalibration during a        ignored; the run in progress completes
    calibration run

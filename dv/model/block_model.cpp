@@ -145,6 +145,7 @@ void BlockModel::reset() {
   phase_err_ = 0;
   servo_ = {};
   servo_.period = p_nom;
+  y_log_.assign(1, {-1000, 0});
   lock_cycle_ = -1;
   los_cycle_ = -1;
 
@@ -809,6 +810,7 @@ void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p,
   const Gain recip = gain(reg::kRecip);
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_update(servo_, r.e, kp, ki, p_nom, regs_.at(reg::kIMax), recip, period_w_);
+  y_log_.push_back({cycle_lo, servo_.freq_est});
   stage(cycle_lo + 1, cycle_hi + kServoMax, servo_.period);
   phase_err_ = r.e_full;
 
@@ -901,6 +903,7 @@ void BlockModel::enter_off(int64_t cycle) {
   servo_ = {};
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_.period = p_nom;
+  y_log_.push_back({cycle, 0});
   stage(cycle, cycle + 4, p_nom);
   for (unsigned i = 0; i < nph_; ++i) force_off(i, cycle, 4);
 }

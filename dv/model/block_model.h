@@ -144,6 +144,7 @@ class BlockModel {
   int64_t period_fine_int() const { return static_cast<int64_t>(staged_ >> 24); }
   int64_t integ() const { return servo_.integ; }
   int32_t freq_est() const { return servo_.freq_est; }
+  const std::vector<std::pair<int64_t, int32_t>>& y_log() const { return y_log_; }
   int32_t arrival() const { return static_cast<int32_t>(arrival_); }
   int64_t w_eff() const { return w_eff_; }
   uint64_t period_in_force() const { return period_in_force_; }
@@ -331,6 +332,7 @@ class BlockModel {
   std::vector<std::vector<int64_t>> phase_valleys_;
 
   std::vector<Capture> updates_;
+  std::vector<std::pair<int64_t, int32_t>> y_log_;  // servo start cycle and y after it
   std::vector<ValleyRecord> valley_log_;
   std::vector<std::string> notes_;
   unsigned ambiguities_ = 0;

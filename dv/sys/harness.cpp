@@ -318,6 +318,12 @@ void Dut::classify_line(FrontEnd& fe, bool en) {
     }
     const bool drop = leading && lf->plan.drop_tdc;
     if (!drop) fe.tdc.push_back({m + 2, code});
+    if (leading && !partial && !drop && rst_) {
+      lf->stamped = true;
+      lf->ts_fine = ((m - origin_) << fine_w) + code;
+      lf->ts_edge = m + 1;
+      lf->ts_epoch = epoch_;
+    }
     if (leading && rst_ && fe.feeds_model) {
       RxFrame rx;
       rx.lead_cycle = m - origin_;
@@ -360,6 +366,9 @@ void Dut::transmit(TxPort& port, bool out) {
     LinkFrame lf;
     lf.index = port.frames_sent++;
     lf.complete = false;
+    lf.launched = rst_;
+    lf.launch_fine = (m - origin_) << fine_w;
+    lf.launch_epoch = epoch_;
     port.frame = static_cast<int>(line.frames.size());
     port.lead_edge = m;
     port.chips_expected = 0;

@@ -73,6 +73,15 @@ struct LinkFrame {
   std::shared_ptr<std::vector<uint8_t>> chips = std::make_shared<std::vector<uint8_t>>();
   bool complete = true;  // false while a module is still sending it
   bool seen = false;
+
+  // Launch and leading-edge timestamp, each in its module's fine time
+  bool launched = false;
+  int64_t launch_fine = 0;
+  unsigned launch_epoch = 0;
+  bool stamped = false;
+  int64_t ts_fine = 0;
+  int64_t ts_edge = 0;  // receiver clock edge that ends the timestamped cycle
+  unsigned ts_epoch = 0;
 };
 
 class Line {

@@ -262,3 +262,159 @@ unsigned Bench::check_overlap(int64_t from_fs, int64_t to_fs, double* min_dead_h
 }
 
 }  // namespace vp
+
+namespace vp {
+
+// =============================================================================
+// Hop calibration and forwarding
+// =============================================================================
+
+namespace {
+
+// y of a module before and after the servo update nearest a cycle
+std::vector<int32_t> y_near(const Dut& d, int64_t cycle) {
+  const auto& log = d.model->y_log();
+  const int64_t reach = kServoMax + 8;
+  std::vector<int32_t> out;
+  for (size_t i = 0; i < log.size(); ++i) {
+    if (log[i].first > cycle + reach) break;
+    const bool last_before = i + 1 == log.size() || log[i + 1].first > cycle - reach;
+    if (log[i].first >= cycle - reach || last_before) out.push_back(log[i].second);
+  }
+  if (out.empty()) out.push_back(0);
+  return out;
+}
+
+int64_t to_master(int64_t local, int32_t y) { return local - floor_shift(local * int64_t{y}, 28); }
+
+int64_t wrap_diff(int64_t a, int64_t b) {
+  return static_cast<int32_t>(static_cast<uint32_t>(a) - static_cast<uint32_t>(b));
+}
+
+}  // namespace
+
+HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& master, int64_t from_fs,
+                   unsigned log2, uint32_t hop_before, bool verbose) {
+  HopCheck h;
+  const unsigned fw = up.fine_w;
+  Line& down = *up.dn_tx_port->line;
+  Line& back = *dn.up_tx_port->line;
+  const uint32_t timeout = env.read(up, reg::kCalCtrl) >> 16;
+
+  // Exchanges in launch order
+  struct Exchange {
+    int64_t t1 = 0, t2 = 0, t3 = 0, t4 = 0;
+    uint32_t turn = 0;
+  };
+  std::vector<Exchange> good;
+  for (LinkFrame& req : down.frames) {
+    if (!req.launched || !req.complete || req.lead_fs < from_fs || req.launch_epoch != up.epoch()) continue;
+    const Decoded q = decode_chips(*req.chips, true, false);
+    if (q.cls != kRxOk || q.frame.type != kCalReq || !req.stamped) continue;
+    for (LinkFrame& resp : back.frames) {
+      if (!resp.launched || !resp.complete || resp.lead_fs < req.lead_fs) continue;
+      const Decoded r = decode_chips(*resp.chips, true, false);
+      if (r.cls != kRxOk || r.frame.type != kCalResp || r.frame.seq != q.frame.seq) continue;
+
+      // Turnaround of section 12.5, y taken 21 cycles before the launch
+      const int64_t turn = resp.launch_fine - req.ts_fine;
+      bool turn_ok = false;
+      for (int32_t y : y_near(dn, (resp.launch_fine >> fw) - 21)) {
+        const int64_t want = clamp(to_master(turn, y) << (7 - fw), 0, 0xFFFFFF);
+        turn_ok = turn_ok || want == r.frame.corr;
+      }
+      ++h.turn_checked;
+      if (!turn_ok) {
+        ++h.turn_bad;
+        if (verbose) {
+          report.fail("%s to %s: tag %u turnaround %u, t3 - t2 = %lld fine steps gives %lld", up.name.c_str(),
+                      dn.name.c_str(), q.frame.seq, r.frame.corr, static_cast<long long>(turn),
+                      static_cast<long long>(turn << (7 - fw)));
+        }
+      }
+
+      // Good when reported at the requester within TIMEOUT cycles of the launch
+      if (!resp.stamped || resp.ts_epoch != up.epoch()) break;
+      const int64_t reported = (resp.ts_fine >> fw) + kCalRespBits * kBitCycles;
+      if (reported > (req.launch_fine >> fw) + timeout) break;
+      good.push_back({req.launch_fine, req.ts_fine, resp.launch_fine, resp.ts_fine, r.frame.corr});
+      break;
+    }
+  }
+
+  // Hop delay of section 12.4 from the first 2^LOG2 good exchanges
+  const size_t n = size_t{1} << log2;
+  h.exchanges = static_cast<unsigned>(std::min(good.size(), n));
+  h.hop_read = env.read(up, reg::kHopDelay) & 0xFFFFFF;
+  h.hop_true = corr_units(master, delay_fs);
+  h.error_ps = (h.hop_read - h.hop_true) * master.cycle_fs() / 128.0 / 1e3;
+  if (good.size() >= n) {
+    h.complete = true;
+    int64_t s_rtt = 0, s_turn = 0;
+    for (size_t i = 0; i < n; ++i) {
+      s_rtt += good[i].t4 - good[i].t1;
+      s_turn += good[i].turn;
+    }
+    h.done_fine = good[n - 1].t4 + ((kCalRespBits * kBitCycles) << fw);
+    bool first = true;
+    for (int32_t y : y_near(up, h.done_fine >> fw)) {
+      const int64_t d = to_master(s_rtt, y) * (int64_t{1} << (7 - fw)) - s_turn;
+      const int64_t hop = clamp(floor_shift(d, log2 + 1), 0, 0xFFFFFF);
+      if (first || hop == h.hop_read) h.hop_pred = hop;
+      first = false;
+      h.hop_match = h.hop_match || hop == h.hop_read;
+    }
+    h.pred_error_ps = (h.hop_pred - h.hop_true) * master.cycle_fs() / 128.0 / 1e3;
+  }
+
+  // Forwarded corrections of section 12.1
+  Line& in = *up.up_line;
+  size_t cursor = 0;
+  for (LinkFrame& out : down.frames) {
+    if (!out.launched || !out.complete || out.lead_fs < from_fs || out.launch_epoch != up.epoch()) continue;
+    const Decoded o = decode_chips(*out.chips, true, false);
+    if (o.cls != kRxOk || o.frame.type != kSync) continue;
+
+    // The received frame with the same sequence, latest before the launch
+    const LinkFrame* src = nullptr;
+    Frame src_frame;
+    while (cursor < in.frames.size() && in.frames[cursor].lead_fs < out.lead_fs) ++cursor;
+    for (size_t i = cursor; i-- > 0 && i + 8 > cursor;) {
+      const LinkFrame& c = in.frames[i];
+      if (!c.stamped || c.ts_epoch != up.epoch()) continue;
+      const Decoded d = decode_chips(*c.chips, true, false);
+      if (d.cls == kRxOk && d.frame.type == kSync && d.frame.seq == o.frame.seq) {
+        src = &c;
+        src_frame = d.frame;
+        break;
+      }
+    }
+    if (!src) continue;
+    const int64_t res = wrap_diff(out.launch_fine, src->ts_fine);
+    h.fwd_res_max = std::max(h.fwd_res_max, static_cast<double>(res) / (1 << fw));
+    const bool after_run = h.complete && out.launch_fine > h.done_fine + (int64_t{200} << fw);
+    bool with_new = false, with_old = false;
+    for (int32_t y : y_near(up, (out.launch_fine >> fw) - 22)) {
+      const int64_t base = int64_t{src_frame.corr} + (to_master(res, y) << (7 - fw));
+      with_new = with_new || std::min<int64_t>(base + h.hop_read, 0xFFFFFF) == o.frame.corr;
+      with_old = with_old || std::min<int64_t>(base + hop_before, 0xFFFFFF) == o.frame.corr;
+    }
+    ++h.fwd_checked;
+    const bool ok = after_run ? with_new : (with_new || with_old);
+    const bool cv_ok = !o.frame.corr_valid || src_frame.corr_valid;
+    if (after_run && !with_new && with_old) ++h.fwd_old_hop;
+    if (!ok || !cv_ok) {
+      ++h.fwd_bad;
+      if (verbose && h.fwd_bad <= 5) {
+        report.fail("%s: forwarded seq %u corr %u (CORR_VALID %d), received corr %u (CORR_VALID %d), res %lld fine "
+                    "steps, hop %u or %u, y %d",
+                    up.name.c_str(), o.frame.seq, o.frame.corr, o.frame.corr_valid, src_frame.corr,
+                    src_frame.corr_valid, static_cast<long long>(res), h.hop_read, hop_before,
+                    y_near(up, (out.launch_fine >> fw) - 22).front());
+      }
+    }
+  }
+  return h;
+}
+
+}  // namespace vp

@@ -74,6 +74,36 @@ struct Bench {
   uint32_t status() { return env.read(*dut, reg::kStatus); }
 };
 
+// =============================================================================
+// Hop calibration and forwarding against the specification's arithmetic
+// =============================================================================
+
+// Exchanges and forwarded frames between module up and module dn below it.
+// Every value is predicted from the harness timestamps and launch edges.
+struct HopCheck {
+  unsigned exchanges = 0;     // good exchanges of the run
+  unsigned turn_checked = 0;  // responses whose turnaround was recomputed
+  unsigned turn_bad = 0;
+  bool complete = false;      // 2^LOG2 good exchanges found
+  int64_t hop_pred = 0;       // HOP from the exchanges, in correction units
+  uint32_t hop_read = 0;      // HOP_DELAY
+  bool hop_match = false;     // hop_read equals hop_pred for one y in reach
+  double hop_true = 0;        // link delay in correction units
+  double error_ps = 0;        // hop_read - hop_true
+  double pred_error_ps = 0;   // hop_pred - hop_true
+  int64_t done_fine = 0;      // requester fine time of the last response report
+  unsigned fwd_checked = 0;   // forwarded SYNC frames recomputed
+  unsigned fwd_bad = 0;
+  unsigned fwd_old_hop = 0;   // forwarded after the run with the old hop delay
+  double fwd_res_max = 0;     // longest residence, cycles
+};
+
+HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& master, int64_t from_fs = 0,
+                   unsigned log2 = 3, uint32_t hop_before = 0, bool verbose = true);
+
+// Correction units per femtosecond of master time
+inline double corr_units(const Master& master, double fs) { return fs / (master.cycle_fs() / 128.0); }
+
 // Test registry
 using TestFn = std::function<void(Env&)>;
 std::map<std::string, TestFn>& tests();

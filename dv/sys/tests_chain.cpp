@@ -55,6 +55,9 @@ void chain_2(Env& env) {
   CHECK(ev0 & (1u << kEvCalDone), "CAL_DONE event not raised (EVENT 0x%05x)", ev0);
   CHECK(!(ev0 & (1u << kEvCalFail)), "CAL_FAIL raised with a module below (EVENT 0x%05x)", ev0);
   CHECK(std::fabs(hop - want) <= 12, "hop delay %u, true %.1f (limit 12 units, 195 ps)", hop, want);
+  const HopCheck h = check_hop(env, d0, d1, hop_ns * 1e6, *b0.master, 0, 3, 0, false);
+  report.figure("chain_hop_delay_predicted", static_cast<double>(h.hop_pred), "units from the exchanges");
+  report.figure("chain_hop_turnaround_bad", h.turn_bad, "of the responses");
 
   // Module 1 locks on the forwarded frames once they carry CORR_VALID
   const int64_t cal_fs = env.now_fs();
