@@ -24,6 +24,14 @@ SYNTH_RUN      = mkdir -p $(4) && \
                  || { tail -20 $(4)/synth.log; exit 1; }; \
                  grep -h 'FLOW-040' $(4)/synth.log; cat $(4)/summary.txt
 
+# Every flop that synthesis keeps, with the clock gate before it, one per
+# line: $(call FLOPS_RUN,output file)
+FLOPS_RUN      = mkdir -p $(dir $(1)) && \
+                 $(GATESYN) tools/flops.tcl $(RTL_F) $(1) $(SYNTH_LIB_DIR) \
+                   $(SYNTH_THREADS) VP_NPH=$(NPH) VP_FINE_W=$(FINE_W) \
+                   > $(1).log 2>&1 \
+                 || { tail -20 $(1).log; exit 1; }
+
 # Router of the stock layout flow, by its full path (OPENROAD_EXE)
 ROUTER_EXE ?= $(shell command -v $(LAYPNR))
 
