@@ -172,7 +172,7 @@ unit-sim:
 FORMAL_SBY   := $(wildcard formal/*.sby)
 FORMAL_PROPS := $(wildcard formal/vp_*_props.sv)
 
-.PHONY: coverage formal formal-lint
+.PHONY: coverage formal formal-task formal-lint
 
 # Line and branch coverage of every testbench on the CI seed, reported
 # against the target without failing
@@ -197,6 +197,14 @@ formal: formal-lint
 	done; \
 	test $$fail -eq 0
 
+# One task of one proof, SBY=<file name without .sby> TASK=<task>, as CI
+# runs them side by side. Only a pass exits 0.
+formal-task:
+	$(if $(SBY),,$(error SBY must name a file of formal/ without .sby))
+	@mkdir -p $(BUILD)/formal
+	sby -f --prefix $(BUILD)/formal/$(SBY) formal/$(SBY).sby $(TASK)
+	@grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$(SBY)_$(TASK)/logfile.txt
+
 # The simulation form of the properties, linted as the units are
 formal-lint:
 	@for p in $(FORMAL_PROPS); do \
@@ -206,3 +214,18 @@ formal-lint:
 	  slang -q -Irtl rtl/vp_pkg.sv $$p -DVP_NPH=$(NPH) -DVP_FINE_W=$(FINE_W) \
 	    --top $$t || exit 1; \
 	done
+
+# =============================================================================
+# Flop count of synthesis against the clock gates' FLOPS parameters
+# =============================================================================
+
+.PHONY: flop-list flop-check
+
+# Every flop that synthesis keeps, with its clock gate
+flop-list:
+	@$(call FLOPS_RUN,$(BUILD)/flops/flops.tsv)
+
+# The list against the gate parameters of the system testbench and the flop
+# table of the power test
+flop-check: $(BUILD)/sys/Vsys
+	python3 dv/power/flop_check.py --nph $(NPH) --fine-w $(FINE_W) --build $(BUILD)

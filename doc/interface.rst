@@ -55,6 +55,31 @@ The period word P is PERIOD_INT_W integer bits and 24 fraction bits, in fine
 steps per carrier period (42 bits at FINE_W = 5). PERIOD_INT_W allows carrier
 periods up to 8,191 cycles, which covers 100 kHz at every FINE_W.
 
+1.3 Clock gating
+----------------
+
+Most flops are clocked through clock gates, and a gate is enabled only in the
+cycles in which its flops can change. The power target counts the share of
+flops that see an enabled clock per cycle. A gated flop counts in a cycle in
+which its gate is enabled, and a free-running flop counts in every cycle. The
+flops below run on ``clk_i`` in every cycle by their function and are left
+out of the count, both from the flops clocked and from the total.
+
+.. table:: Flops outside the enabled-clock count
+
+   ===========================  ==============  ======================================
+   Flops                        Unit            Reason
+   ===========================  ==============  ======================================
+   coarse counter               time base       carrier counter, advances every cycle
+   commit and valley lead       carriers        carrier counters, the coarse count
+   counters                                     plus a fixed lead
+   line synchronizers of the    link receivers  link samplers, sample the line every
+   up and down receivers                        cycle
+   ===========================  ==============  ======================================
+
+Every other flop is in the count, among them the gate edge comparators and
+the fault synchronizers, which run free.
+
 2 Ports
 =======
 

@@ -12,8 +12,10 @@ as a failure, whatever its outcome.
 
 import argparse
 import concurrent.futures as futures
+import importlib.util
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -25,8 +27,10 @@ DEFAULT = (4, 5)
 
 # Builds of the system testbench besides the default one, with their tests
 SYS_SIDE_BUILDS = {(1, 4): ["lock_cold_m16", "pulses"],
-                   (8, 6): ["lock_cold_m16", "pulses"]}
+                   (8, 6): ["lock_cold_m16", "pulses", "enabled_flops"]}
 UNIT_SIDE_COMBOS = [(1, 4), (8, 6)]
+PROOF_TIMEOUT = 1500
+FORMAL_TIMEOUT = 1500
 
 
 def known_issues():
@@ -56,14 +60,84 @@ def unparsed(line, log):
     return 2
 
 
-def run(cmd, log, timeout):
-    with open(log, "w") as out:
+# Expected seconds of a check by the start of its name, longest first, for
+# checks without a time recorded in the build folder
+EXPECTED = [("coverage", 900), ("flops-", 120), ("formal-planner", 900), ("formal-", 300), ("proof-", 240),
+            ("sys-chain", 300), ("sys-long", 240), ("mutant-", 150), ("sys-", 90),
+            ("unit-", 90), ("elab-", 30), ("lint-", 20)]
+
+
+def expected_time(name, recorded):
+    if name in recorded:
+        return recorded[name]
+    return next((sec for start, sec in EXPECTED if name.startswith(start)), 60)
+
+
+def group_of(name):
+    return name.split("-", 1)[0]
+
+
+def sby_tasks(path):
+    """Task names of the [tasks] section of a proof file."""
+    tasks, inside = [], False
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line.startswith("["):
+            inside = line == "[tasks]"
+        elif inside and line:
+            tasks.append(line.split()[0])
+    return tasks
+
+
+def equivalence_proofs():
+    """Mutants whose proof script proves equivalence by default."""
+    path = ROOT / "dv" / "mutants" / "equiv" / "prove.py"
+    if not path.exists():
+        return set()
+    spec = importlib.util.spec_from_file_location("prove", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return {mid for mid, proof in module.PROOFS.items() if proof[2] is None}
+
+
+def prove(mid, n, f, build, log, append=False):
+    return run(["python3", "dv/mutants/equiv/prove.py", mid, "--nph", str(n),
+                "--fine-w", str(f), "--jobs", "1", "--timeout", str(PROOF_TIMEOUT),
+                "--build", str(build / "equiv" / ("b%d%d" % (n, f)))],
+               log, PROOF_TIMEOUT + 120, append)
+
+
+def mutant(mid, has_proof, build, log):
+    """Exit 0 when the mutant is killed or proved equivalent at the shipped
+    build. A proof that is not closed fails; a proof that finds a difference
+    leaves the verdict to the mutant's test."""
+    if has_proof:
+        code = prove(mid, DEFAULT[0], DEFAULT[1], build, log)
+        text = log.read_text()
+        if code == 0:
+            return 0
+        if "not equivalent" not in text:
+            return code or 1
+    return run(["python3", "dv/mutants/run_mutant.py", mid, "--build",
+                str(build / "mutants")], log, 1500, append=has_proof)
+
+
+def run(cmd, log, timeout, append=False):
+    """Run cmd in its own process group, which a time-out ends as a whole, so
+    no solver or simulator outlives its check."""
+    with open(log, "a" if append else "w") as out:
+        out.flush()
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                shell=isinstance(cmd, str), start_new_session=True)
         try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=timeout,
-                                  shell=isinstance(cmd, str))
-            return proc.returncode
+            return proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGTERM)
+            try:
+                proc.wait(timeout=30)
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
             out.write("\ntime-out after %d s\n" % timeout)
             return 124
 
@@ -83,12 +157,15 @@ class Check:
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/ci")
-    parser.add_argument("--jobs", type=int, default=max(2, os.cpu_count() // 2))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", default="")
     parser.add_argument("--list", action="store_true", help="print the check names only")
     args = parser.parse_args()
 
     build = ROOT / args.build
+
+    # Builds inside the checks share the cores with the checks themselves
+    os.environ.setdefault("JOBS", "2")
     logs = build / "logs"
     logs.mkdir(parents=True, exist_ok=True)
     for tool in ("verilator", "slang", "make", "g++"):
@@ -152,6 +229,17 @@ def main():
                                                      "FINE_W=%d" % f, "SEED=%d" % seed],
                                         logs / (name + ".log"), 1200)))
 
+    # Flops kept by synthesis against the clock gates' FLOPS parameters and
+    # the power test's table, at each system build
+    for n, f in [DEFAULT] + list(SYS_SIDE_BUILDS):
+        name = "flops-%d-%d" % (n, f)
+        sub = build / ("s%d%d" % (n, f))
+        sys_builds[name] = (n, f)
+        checks.append((name, lambda n=n, f=f, sub=sub, name=name:
+                       run(["python3", "dv/power/flop_check.py", "--nph", str(n),
+                            "--fine-w", str(f), "--build", str(sub)],
+                           logs / (name + ".log"), 900)))
+
     # The servo testbench in the simulator's Verilator-compatible mode
     checks.append(("sim-unit-servo", lambda: make("unit-sim", build / "sim", ["U=servo"],
                                                   logs / "sim-unit-servo.log", 900)))
@@ -160,43 +248,92 @@ def main():
     checks.append(("coverage", lambda: make("coverage", build / "cov", ["JOBS=2"],
                                             logs / "coverage.log", 1800)))
 
-    # Mutants of the units whose own tests run in CI
+    # Formal proofs, every task of every file a check of its own
+    checks.append(("formal-lint", lambda: make("formal-lint", build, [],
+                                               logs / "formal-lint.log", 300)))
+    for sby in sorted((ROOT / "formal").glob("*.sby")):
+        tasks = sby_tasks(sby)
+        if not tasks:
+            checks.append(("formal-" + sby.stem, lambda sby=sby:
+                           unparsed("no [tasks] section in %s" % sby.name,
+                                    logs / ("formal-%s.log" % sby.stem))))
+        for task in tasks:
+            name = "formal-%s-%s" % (sby.stem, task)
+            checks.append((name, lambda sby=sby, task=task, name=name:
+                           make("formal-task", build, ["SBY=" + sby.stem, "TASK=" + task],
+                                logs / (name + ".log"), FORMAL_TIMEOUT)))
+
+    # Mutants of the units whose own tests run in CI. A mutant with an
+    # equivalence proof passes when it is proved equivalent at the shipped
+    # build, and the builds of the unit tests' side runs are proved as checks
+    # of their own.
     table = ROOT / "dv" / "mutants" / "mutants.tsv"
+    proved = equivalence_proofs()
     if table.exists():
         for line in table.read_text().splitlines()[1:]:
             cols = line.split("\t")
-            if len(cols) < 8 or cols[0].startswith("#"):
+            if not line.strip() or cols[0].startswith("#"):
+                continue
+            if len(cols) < 8:
+                checks.append(("mutant-table", lambda line=line:
+                               unparsed(line, logs / "mutant-table.log")))
                 continue
             mid = cols[0]
             name = "mutant-" + mid
             checks.append((name, lambda mid=mid, name=name:
-                           run(["python3", "dv/mutants/run_mutant.py", mid,
-                                "--build", str(build / "mutants")],
-                               logs / (name + ".log"), 1500)))
+                           mutant(mid, mid in proved, build, logs / (name + ".log"))))
+            if mid not in proved:
+                continue
+            for n, f in UNIT_SIDE_COMBOS:
+                proof = "proof-%s-%d-%d" % (mid, n, f)
+                checks.append((proof, lambda mid=mid, n=n, f=f, proof=proof:
+                               prove(mid, n, f, build, logs / (proof + ".log"))))
 
     if args.only:
         checks = [c for c in checks if args.only in c[0]]
+
+    # Longest checks first, so the wall time is bounded by the longest one
+    times_file = build / "check_times.tsv"
+    recorded = {}
+    if times_file.exists():
+        for row in times_file.read_text().splitlines():
+            parts = row.split("\t")
+            if len(parts) == 2:
+                recorded[parts[0]] = float(parts[1])
+    checks.sort(key=lambda check: -expected_time(check[0], recorded))
     if args.list:
         for name, _ in checks:
-            print(name)
+            print("%6.0f s  %s" % (expected_time(name, recorded), name))
         return 0
 
     known = known_issues()
     passed = failed = 0
     start = time.time()
+    took = {}
 
-    # System builds are shared by their tests, so build them first
-    prebuild = []
-    for (n, f) in sorted(set(sys_builds[name] for name, _ in checks if name in sys_builds)):
-        prebuild.append(((n, f), build / ("s%d%d" % (n, f))))
+    def timed(func, name):
+        begin = time.time()
+        try:
+            return func()
+        finally:
+            took[name] = (begin - start, time.time() - start)
+
+    # System builds are shared by their tests, so they start first and each
+    # test waits for its own
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pre = {pool.submit(make, str(sub / "sys" / "Vsys"), sub,
-                           ["NPH=%d" % n, "FINE_W=%d" % f],
-                           logs / ("sysbuild-%d-%d.log" % (n, f)), 1200): (n, f)
-               for (n, f), sub in prebuild}
-        for fut in futures.as_completed(pre):
-            fut.result()
-        jobs = {pool.submit(func): name for name, func in checks}
+        pre = {}
+        for (n, f) in sorted(set(sys_builds[name] for name, _ in checks if name in sys_builds)):
+            sub = build / ("s%d%d" % (n, f))
+            pre[(n, f)] = pool.submit(make, str(sub / "sys" / "Vsys"), sub,
+                                      ["NPH=%d" % n, "FINE_W=%d" % f],
+                                      logs / ("sysbuild-%d-%d.log" % (n, f)), 1200)
+
+        def after_build(func, name):
+            if name in sys_builds:
+                pre[sys_builds[name]].result()
+            return timed(func, name)
+
+        jobs = {pool.submit(after_build, func, name): name for name, func in checks}
         for fut in futures.as_completed(jobs):
             name = jobs[fut]
             code = fut.result()
@@ -214,6 +351,21 @@ def main():
                                                     os.path.relpath(logs / (name + ".log"), ROOT)))
             sys.stdout.flush()
 
+    # Time of each group: the sum over its checks and the span from the first
+    # start to the last end
+    groups = {}
+    for name, (begin, end) in took.items():
+        entry = groups.setdefault(group_of(name), [0, 0.0, begin, end])
+        entry[0] += 1
+        entry[1] += end - begin
+        entry[2] = min(entry[2], begin)
+        entry[3] = max(entry[3], end)
+    for group in sorted(groups):
+        count, total, begin, end = groups[group]
+        print("group %-10s %3d checks, %6d s summed, %6d s from first start to last end"
+              % (group, count, total, end - begin))
+    recorded.update({name: end - begin for name, (begin, end) in took.items()})
+    times_file.write_text("".join("%s\t%.0f\n" % item for item in sorted(recorded.items())))
     print("checks took %d s" % (time.time() - start))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0

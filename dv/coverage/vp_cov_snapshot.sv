@@ -2,9 +2,8 @@
 // vp_cov_snapshot.sv : writes coverage data at a fixed cycle interval
 // =============================================================================
 
-// The system testbench deletes its models without calling final(), so the
-// data is written every SNAPSHOT_CYCLES cycles and the last partial interval
-// is lost.
+// The data is also written every SNAPSHOT_CYCLES cycles, so a system test
+// that exits without running the final blocks keeps all but its last interval.
 module vp_cov_snapshot #(
     parameter int unsigned SNAPSHOT_CYCLES = 1 << 16
 ) (

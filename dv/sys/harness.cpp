@@ -187,7 +187,16 @@ Dut::Dut(VerilatedContext* context, const std::string& name_in, double ppm, int6
   find_gates();
 }
 
-Dut::~Dut() { delete top_; }
+Dut::~Dut() {
+  finish();
+  delete top_;
+}
+
+void Dut::finish() {
+  if (finished_) return;
+  finished_ = true;
+  top_->final();
+}
 
 int64_t Dut::edge_fs(int64_t m) const {
   return t0_fs_ + static_cast<int64_t>(std::llround(static_cast<long double>(m) * cycle_fs_));
@@ -251,6 +260,8 @@ void Dut::find_gates() {
     vpi_get_value(flops, &v);
     gate_handles_.push_back(en);
     gate_flops_.push_back(static_cast<unsigned>(v.value.integer));
+    gate_scopes.push_back(scope.substr(name.size() + 1));
+    gate_flop_counts.push_back(static_cast<unsigned>(v.value.integer));
     gated_total += v.value.integer;
   }
   gated_cells = static_cast<unsigned>(gate_handles_.size());
@@ -621,6 +632,9 @@ Env::Env(uint64_t seed_in) : rng(seed_in), seed(seed_in) {
 unsigned Env::assertion_failures() const { return static_cast<unsigned>(context_->errorCount()); }
 
 Env::~Env() {
+  // Coverage written by one model's final block reads every model of the
+  // context, so every model finishes before the first one is deleted
+  for (auto& d : duts) d->finish();
   duts.clear();
   delete context_;
 }

@@ -210,6 +210,9 @@ class Dut {
   Dut(VerilatedContext* context, const std::string& name, double ppm, int64_t t0_fs, uint64_t seed);
   ~Dut();
 
+  // Runs the final blocks once, which write the last coverage interval
+  void finish();
+
   // Build parameters from the port widths
   unsigned nph = 0, fine_w = 0, nleg = 0;
 
@@ -261,6 +264,8 @@ class Dut {
   double gated_total = 0;
   int64_t gated_samples = 0;
   unsigned gated_cells = 0;
+  std::vector<std::string> gate_scopes;  // scope of each clock gate, below the module
+  std::vector<unsigned> gate_flop_counts;
   unsigned reset_value_errors = 0;
   std::vector<std::function<void(Dut&)>> per_cycle;
 
@@ -313,6 +318,8 @@ class Dut {
   // Gating
   std::vector<void*> gate_handles_;
   std::vector<unsigned> gate_flops_;
+
+  bool finished_ = false;
 };
 
 // =============================================================================

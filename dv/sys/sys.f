@@ -10,6 +10,7 @@ tests_frames.cpp
 tests_output.cpp
 tests_chain.cpp
 tests_chain_more.cpp
+tests_power.cpp
 tests_cal.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
