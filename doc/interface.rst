@@ -515,6 +515,17 @@ is T_i(k) = V_i(k+1) − V_i(k), which includes any offset step. The shadow
 registers of a phase (duty, mode, dead times, minimum pulse, offset) load
 only at the phase's valley.
 
+A phase step (section 6.3) moves every later valley. The first reference
+record after the step that does not continue the previous one empties the
+valley queue of every phase, and a valley whose commit point has already
+passed when it reaches the head of its queue, as after a catch-up, is
+dropped. Either event produces no gate edges for the periods removed and
+stops the phase, which starts again at a later valley (section 10.3). The
+carriers therefore take no catch-up flag from the time base. Steps are taken
+only in ACQUIRE and LOS (section 5.3), where every phase is forced off, so no
+state in which the gates run takes a step, and a removed period never cuts a
+running pulse.
+
 8 Planner
 =========
 
@@ -620,7 +631,8 @@ so complementary edges never fall in the same cycle.
 MINP = max(MIN_PULSE, 2^(FINE_W+1)) is the minimum on-time of a leg. Each
 phase carries from period to period whether s is high at the valley (s_V) and
 the time L at which the low side last turned on or will turn on, that is the
-last fall of s plus the DT_L committed with it. A period is clamped as
+last fall of s plus the DT_L committed with it, or the value set at a start
+(section 10.3). A period is clamped as
 follows, in this order:
 
 1. 0 % when W < DT_H + MINP. s is low for the whole period. If s_V is high, s
@@ -644,9 +656,16 @@ rise − (fall of the previous period) < DT_L + MINP.
 
 A phase runs when it is active, CTRL.GATE_EN is set, the block is locked and
 its fault latch is clear. It starts at its first valley V at which this holds
-at the commit point, with s_V low and L = V, so its low side turns on at V. A phase that stops running at a valley has both legs forced
-off from that valley. A fault, LOS, OFF or a cleared CTRL.GATE_EN forces both
-legs off at once (section 12), and the phase restarts at a later valley.
+at the commit point, with s_V low. When its first period is clamped to 0 % or
+its nominal rise is at least V + MINP, the low side turns on at V and L = V.
+Otherwise L = V − MINP and the low side stays off until the first fall. In
+either case the first period is clamped only by rule 1 and by the off-time
+test of rule 2 (section 10.2), as any other period, and in sawtooth mode its
+pulse rises at V.
+
+A phase that stops running at a valley has both legs forced off from that
+valley. A fault, LOS, OFF or a cleared CTRL.GATE_EN forces both legs off at
+once (section 11), and the phase restarts at a later valley.
 
 10.4 Gate outputs
 -----------------

@@ -271,6 +271,8 @@ module vp_mod_edges
 
   near_t                  e_dt_h;
   near_t                  e_dt_l;
+  logic                   g_start_low_off;
+  logic                   g_guard_late;
   logic                   g_zero;
   logic                   g_full;
   near_t                  g_rise;
@@ -289,13 +291,19 @@ module vp_mod_edges
   assign e_dt_l = near_t'(e_q.dt_l);
 
   always_comb begin
+    // A start keeps its low side off when the low-side pulse from the valley
+    // to the rise would be under MINP, so the first pulse is not clamped
+    g_start_low_off = e_q.start && !e_zero_q && (e_q.saw ? e_guard_late_q : e_short_gap_q);
+    g_guard_late = e_guard_late_q && !g_start_low_off;
+
     g_zero = e_zero_q;
-    g_full = !e_zero_q && (e_full_q || (!e_q.high && (e_q.saw ? e_guard_late_q : e_short_gap_q)));
+    g_full = !e_zero_q && (e_full_q ||
+        (!e_q.high && !e_q.start && (e_q.saw ? e_guard_late_q : e_short_gap_q)));
 
     // Rise and fall of the switch command
     if (g_full) begin
-      g_rise      = e_guard_late_q ? e_guard_q : '0;
-      g_rise_dt_h = e_guard_late_q ? e_guard_dt_h_q : e_dt_h;
+      g_rise      = g_guard_late ? e_guard_q : '0;
+      g_rise_dt_h = g_guard_late ? e_guard_dt_h_q : e_dt_h;
     end else if (e_q.saw) begin
       g_rise      = '0;
       g_rise_dt_h = e_dt_h;
@@ -315,7 +323,7 @@ module vp_mod_edges
     end
 
     // Low side: start turn-on, turn-off at the rise, turn-on after the fall
-    low_valid[0]  = e_q.start;
+    low_valid[0]  = e_q.start && !g_start_low_off;
     low_time[0]   = '0;
     low_level[0]  = 1'b1;
     low_valid[1]  = !g_zero && !e_q.high;
@@ -577,8 +585,11 @@ module vp_mod_edges
   `VP_ASSERT(a_commit_lead_sufficient, h_keep |-> !push_slack[COARSE_W-1], clk_i, rst_ni)
   `VP_COVER(c_zero_clamp, e_valid_q && g_zero, clk_i, rst_ni)
   `VP_COVER(c_full_clamp_entry, e_valid_q && g_full && !e_q.high, clk_i, rst_ni)
-  `VP_COVER(c_full_from_guard, e_valid_q && g_full && !e_q.high && e_guard_late_q, clk_i, rst_ni)
+  `VP_COVER(c_full_from_guard, e_valid_q && g_full && !e_q.high && g_guard_late, clk_i, rst_ni)
   `VP_COVER(c_start, e_valid_q && e_q.start, clk_i, rst_ni)
+  `VP_COVER(c_start_low_off_saw, e_valid_q && g_start_low_off && e_q.saw, clk_i, rst_ni)
+  `VP_COVER(c_start_low_off_triangle, e_valid_q && g_start_low_off && !e_q.saw, clk_i, rst_ni)
+  `VP_COVER(c_start_low_off_full, e_valid_q && g_start_low_off && g_full, clk_i, rst_ni)
 
   // Checker state for the dead times: last off-edge pushed per leg
   time_t [NPH-1:0] check_high_off_q;

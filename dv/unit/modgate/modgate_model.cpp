@@ -199,21 +199,27 @@ std::vector<PhaseExpect> expect(const Timeline &tl) {
       const int64_t d = tl.duty_at(i, m);
       const int64_t w = (d * t + 32768) >> 16;
 
+      const int64_t rise = saw ? v : v + ((t_i - w) >> 1);
+      const int64_t fall = rise + w;
+
       PeriodNote note{k, v, v_next, w, t, 0, false, s_v, f_prev};
       if (!running) {
         running = true;
         s_v = false;
-        f_prev = v - dt_l;
-        add(raw[1], v, 1);
+        // Section 10.3: the low side turns on at V only at 0 % or when the rise leaves it
+        // MINP, otherwise L = V - MINP and the low side waits for the first fall
+        if (w < dt_h + minp || rise >= v + minp) {
+          f_prev = v - dt_l;
+          add(raw[1], v, 1);
+        } else {
+          f_prev = v - minp - dt_l;
+        }
         starts.push_back({m, v});
         note.start = true;
         note.s_v = false;
         note.f_prev = f_prev;
         ++pe.starts;
       }
-
-      const int64_t rise = saw ? v : v + ((t_i - w) >> 1);
-      const int64_t fall = rise + w;
 
       if (w < dt_h + minp) {
         note.clamp = 1;
@@ -224,8 +230,8 @@ std::vector<PhaseExpect> expect(const Timeline &tl) {
         }
         s_v = false;
       } else {
-        // The off-time across the valley counts in sawtooth mode too. Otherwise a sawtooth
-        // start, or a switch to sawtooth after a late fall, cuts the low side's pulse.
+        // The off-time across the valley counts in sawtooth mode too. Otherwise a switch to
+        // sawtooth after a late fall cuts the low side's pulse.
         int64_t off_time = t_i - w;
         if (!s_v) off_time = std::min(off_time, rise - f_prev);
         if (off_time < dt_l + minp) {

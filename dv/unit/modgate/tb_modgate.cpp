@@ -228,6 +228,7 @@ static std::vector<Plan> build(Scenario &s, int nph) {
   block("full_after_period_jump", 6, static_cast<uint32_t>(1920 * cs), nph);
   block("period_jump_back", 2, t1, nph);
   long k_switch = block("sawtooth_after_late_fall", 10, t1, nph);
+  long k_start = block("start_first_pulse", 24, t1, nph);
 
   // Random part: period sweep 100 kHz to 2 MHz, re-spread steps, N changes
   long k_rand = s.periods();
@@ -458,6 +459,28 @@ static std::vector<Plan> build(Scenario &s, int nph) {
     saw.mode = 0xFF;
     s.config_from(k_switch + 4, saw);
     s.config_from(k_switch + 8, cfg);
+  }
+
+  // Starts in both modes at 0 %, normal and 100 % duties, with a minimum pulse longer than
+  // the triangle's rise at high duty, so that some starts keep the low side off
+  {
+    Config c = cfg;
+    c.min_pulse = static_cast<uint32_t>(40 * cs);
+    Config saw = c;
+    saw.mode = 0xFF;
+    s.config_from(k_start, saw);
+    s.config_from(k_start + 12, c);
+    const uint32_t saw_duty[4] = {30000, 62000, 0, 20000};
+    const uint32_t tri_duty[4] = {56000, 64000, 30000, 2000};
+    for (long k = k_start; k < k_start + 24; ++k) {
+      const long j = (k - k_start) % 12;
+      const bool triangle = k - k_start >= 12;
+      for (int i = 0; i < nph; ++i) {
+        const int pick = static_cast<int>((i + j / 3) % 4);
+        s.duty(i, k, triangle ? tri_duty[pick] : saw_duty[pick]);
+        if (j % 3 == 1) s.timeline().active[k][i] = false;
+      }
+    }
   }
 
   // Random: duties, modes, dead times, minimum pulse, stray beats, faults
