@@ -126,14 +126,79 @@ SYNTH_SDC  := syn/constraints.sdc
 
 .PHONY: synth synth-unit
 
-# Chip at its ports with the estimated clock tree
+# Chip at its ports with the estimated clock tree, with the inner stages for
+# the equivalence check
 synth:
-	@$(call SYNTH_RUN,vp_top,$(RTL_F),$(SYNTH_SDC),$(BUILD)/synth)
+	@$(call SYNTH_RUN,vp_top,$(RTL_F),$(SYNTH_SDC),$(BUILD)/synth,stages)
 
 # One unit, with an ideal clock so that its port budgets hold
 synth-unit:
 	$(if $(UNIT),,$(error UNIT must name a module with a file list in rtl/))
 	@$(call SYNTH_RUN,$(UNIT),rtl/$(UNIT).f,$(SYNTH_SDC),$(BUILD)/synth_$(UNIT),ideal_clock)
+
+# =============================================================================
+# Placement and routing
+# =============================================================================
+
+PNR_DIR     = $(abspath $(BUILD))/pnr
+PNR_RESULTS = $(PNR_DIR)/results/asap7/vp_top/base
+PNR_CORES  ?= 3
+
+.PHONY: pnr pnr-report
+
+# The synthesized netlist and the constraints are put where the flow's own
+# synthesis leaves them, and the flow is told that both are up to date, so it
+# goes on from them without synthesizing again. Because the flow then no
+# longer sees a new netlist, every run starts from empty folders.
+pnr: synth
+	rm -rf $(addprefix $(PNR_DIR)/,logs objects reports results)
+	@mkdir -p $(PNR_RESULTS)
+	cp $(BUILD)/synth/vp_top.v $(PNR_RESULTS)/1_2_yosys.v
+	cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	cd $(PNR_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
+	  VP_SYNTH_DIR=$(abspath $(BUILD))/synth OPENROAD_EXE=$(ROUTER_EXE) \
+	  NUM_CORES=$(PNR_CORES) -o $(PNR_RESULTS)/1_2_yosys.v \
+	  -o $(PNR_RESULTS)/1_2_yosys.sdc finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	$(MAKE) --no-print-directory pnr-report
+
+# Figures of the last layout run
+pnr-report:
+	python3 syn/pnr_report.py $(PNR_DIR)/reports/asap7/vp_top/base
+
+# =============================================================================
+# Sign-off of the netlists (outside CI)
+# =============================================================================
+
+GATE_NETLIST  ?= $(BUILD)/synth/vp_top.v
+GATE_MODELS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v) \
+                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TEST     ?= pulses
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+
+.PHONY: gate-sim gate-sim-sys gate-sim-reset equiv
+
+gate-sim: gate-sim-reset gate-sim-sys
+
+# Lock and pulses on the netlist, two-state. The file list is that of the
+# system testbench with the netlist in place of the RTL.
+gate-sim-sys:
+	@mkdir -p $(BUILD)/gate/sys
+	sed -e '/rtl\/vp_top\.f/d' -e 's|^\([^-+]\)|$(abspath dv/sys)/\1|' dv/sys/sys.f \
+	  > $(BUILD)/gate/sys/sys.f
+	@$(call SIM_VERILATE,$(BUILD)/gate/sys/sys.f,$(BUILD)/gate/sys,Vsys,--vpi $(abspath $(GATE_NETLIST)) $(GATE_MODELS))
+	$(BUILD)/gate/sys/Vsys --test $(GATE_TEST) --seed $(SEED)
+
+# Reset from unknown values, four-state
+gate-sim-reset:
+	@$(call SIM_FOUR_STATE,vp_reset_x_tb,$(BUILD)/gate,-GNPH=$(NPH) -GFINE_W=$(FINE_W) \
+	  dv/gate/vp_reset_x_tb.sv $(GATE_NETLIST) $(GATE_MODELS))
+
+# Routed netlist against the RTL. The RTL must be the one that `make synth`
+# read for the run, because its inner stages guide the proof.
+equiv:
+	@$(call EQUIV_RUN,$(EQUIV_NETLIST),$(BUILD)/synth/stages,$(BUILD)/equiv)
 
 # =============================================================================
 # Tests in the simulator's Verilator-compatible mode

@@ -7,8 +7,9 @@ set clk_period 2083
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Ports other than the clock and the asynchronous inputs
-set async_inputs [get_ports {rst_ni up_rx_i dn_rx_i fault_i*}]
+# Ports other than the clock and the asynchronous inputs. rst_ni is released
+# synchronously to clk_i, so it is timed as a synchronous input.
+set async_inputs [get_ports {up_rx_i dn_rx_i fault_i*}]
 set sync_inputs  [delete_from_list [all_inputs] [concat [get_ports clk_i] $async_inputs]]
 
 # Separate minimum and maximum delays on every port
@@ -17,10 +18,18 @@ set_input_delay  -min [expr {0.05 * $clk_period}] -clock clk $sync_inputs
 set_output_delay -max [expr {0.30 * $clk_period}] -clock clk [all_outputs]
 set_output_delay -min [expr {0.00 * $clk_period}] -clock clk [all_outputs]
 
-# Asynchronous inputs go to two-flop synchronizers, and the reset release is
-# synchronous by contract, so they are timed against half a period
+# Asynchronous inputs go to two-flop synchronizers, so they are timed against
+# half a period
 set_input_delay  -max [expr {0.50 * $clk_period}] -clock clk $async_inputs
 set_input_delay  -min 0 -clock clk $async_inputs
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $sync_inputs
+
+# Reset before placement
+# rst_ni drives only the asynchronous set and reset pins, and its net has one
+# driver and some 10,000 loads until the placer buffers it. Its recovery and
+# removal paths are therefore cut here, so that synthesis and the floorplan's
+# repairs time data pins only. The floorplan hook takes this exception back,
+# and every later step and the sign-off time the reset in full.
+set_false_path -from [get_ports rst_ni]
