@@ -279,9 +279,10 @@ does and where it goes.
      - CTRL.EN set: ACQUIRE
    * - ACQUIRE
      - always on
-     - phase step on the first frame, then acquire gains
+     - phase step on the first frame, frequency step on the next, then
+       acquire gains and re-steps
      - forced off
-     - LOCK_COUNT consecutive accepted frames with CORR_VALID and
+     - LOCK_COUNT consecutive updates with CORR_VALID and
        \|e\| < LOCK_THRESH: TRACK, locked. HOLDOVER_LIMIT consecutive misses:
        LOS
    * - TRACK
@@ -356,6 +357,13 @@ GUARD·2^FINE_W + W_eff − A ≤ T + 16·2^FINE_W, where T is the carrier perio
 in fine steps. When this rule is broken the receiver is enabled as soon as
 the prediction is known.
 
+A step never moves a window in absolute time. It moves the reference carrier
+by e_full and sets A to c_f, which is the old A minus e_full, so every later
+prediction Zf(s) + A is where it would have been without the step. A phase
+step or re-step leaves P unchanged, and the frequency step changes it only
+from the commit point after the step, so the frame after any step is off its
+prediction by at most the drift of one frame, which section 16 keeps below W.
+
 5.3 Acquisition
 ---------------
 
@@ -364,18 +372,36 @@ step. The first CRC-valid SYNC frame takes the phase step (section 6.3). The
 boundary it is referred to is the most recent local frame boundary before the
 frame is reported, whatever its distance, and the local sequence counter
 takes the frame's sequence for that boundary. After the step, windows run as
-in TRACK with the receiver held on, and every accepted frame drives the loop
-with the acquire gains.
+in TRACK with the receiver held on.
 
-Before the block is locked, accepted frames drive the loop whether CORR_VALID
-is set or not, because a correction that lacks a hop delay is a constant that
-shifts the phase but not the frequency. A frame whose CORR_VALID differs from
-the frame that took the step takes a new step. Only frames with CORR_VALID
-set count toward LOCK_COUNT.
+The frame accepted in the first window after that phase step takes the
+frequency step (section 6.3). Its phase error is the drift of one frame, so
+the step adds that drift to I and also steps the phase. If the first window
+misses instead, the block waits for a step again, and the next CRC-valid SYNC
+frame takes a new phase step. Calibration of the hop below starts with the
+frequency step (section 12.3).
 
-FREQ_SETTLED is set when LOCK_COUNT consecutive accepted frames, with
-CORR_VALID set or not, have had \|e_k − e_(k−1)\| < LOCK_THRESH, and is
-cleared with LOCKED.
+Every later accepted frame in ACQUIRE drives the loop with the acquire gains,
+whether CORR_VALID is set or not, because a correction that lacks a hop delay
+is a constant that shifts the phase but not the frequency. The frame takes a
+re-step instead, which is a phase step without a loop update, when its
+CORR_VALID differs from that of the frame that took the last step, or when
+\|e_full\| ≥ 2·LOCK_THRESH. The second rule takes out a correction that
+changes by a hop delay while CORR_VALID stays clear, which happens when the
+hop above an upstream module completes its calibration before the hops below
+it. A small change of the correction stays below the threshold and is removed
+by the loop.
+
+Only updates of frames with CORR_VALID set count toward LOCK_COUNT, and a
+step, a re-step, a miss and an update with \|e\| ≥ LOCK_THRESH restart the
+count. The acquire update of a frame that finds the count at c uses the
+acquire gains divided by 2^c (section 6.1), so the gains step down over the
+last LOCK_COUNT updates before lock and the integrator carries less noise
+into TRACK.
+
+FREQ_SETTLED is set by the second acquire update after the frequency step. It
+is cleared when a phase step is taken from ACQUIRE before the step or from
+LOS, and on entry to LOS or OFF. A re-step leaves it unchanged.
 
 5.4 Sequence tracking
 ---------------------
@@ -410,10 +436,12 @@ minus infinity unless stated.
    2     c_f = (c_loc + 2^(6 − FINE_W)) >> (7 − FINE_W), in fine steps
    3     e_full = (ts − c_f) − Zf, 32-bit signed
    4     e = e_full saturated to 18 bits signed
-   5     term_i = (KI.MANT · e) shifted left by 24 − KI.SHIFT (right when
-         negative), saturated to 48 bits signed
+   5     term_i = (KI.MANT · e) shifted left by 24 − S_i (right when
+         negative), saturated to 48 bits signed, with
+         S_i = min(KI.SHIFT + L + c, 63)
    6     I = clamp(I + term_i, −I_MAX, +I_MAX)
-   7     term_p = (KP.MANT · e) shifted the same way with KP.SHIFT
+   7     term_p = (KP.MANT · e) shifted the same way with
+         S_p = min(KP.SHIFT + L + c, 63)
    8     P = P_NOM + I + term_p, clamped to 0 .. 2^PERIOD_W − 1
    9     y = ((I >>> 14) saturated to 18 bits · RECIP.MANT) >>> RECIP.SHIFT,
          saturated to 18 bits signed
@@ -423,11 +451,15 @@ I is held in P units (24 fraction bits) and is at most 31 bits in magnitude,
 because I_MAX is 31 bits. y is the frequency estimate I / P_NOM with an LSB of
 2^-28. RECIP is programmed as round(2^(18 + RECIP.SHIFT) / P_NOM_INT).
 
-The acquire gains apply in ACQUIRE, the track gains in TRACK. A window
-without update in TRACK or HOLDOVER, and every window in LOS, sets
-P = P_NOM + I and leaves I and y unchanged, and so does a miss in ACQUIRE
-after the step. The phase error e_full is published in PHASE_ERR at every
-update and at every step.
+The acquire gains apply in ACQUIRE, the track gains in TRACK. L is the gain
+normalization of section 6.2 and c is the lock count of section 5.3 (0 in
+TRACK). The frequency step runs steps 1 to 9 with KI.MANT = 2^17,
+S_i = 17 + L_M and term_p = 0, where L_M = ceil(log2 M) (0 for M = 1, 8 for
+M = 256), so I grows by e·2^(24 − L_M) and P becomes P_NOM + I. A phase step
+and a re-step run steps 1 to 3 only. A window without update in TRACK or
+HOLDOVER, and every window in LOS, sets P = P_NOM + I and leaves I and y
+unchanged, and so does a miss in ACQUIRE after the step. The phase error
+e_full is published in PHASE_ERR at every update and at every step.
 
 An update takes at most SERVO_MAX_CYCLES = 64 cycles from the window decision
 to the staged period word, against more than 1,000 cycles between frames
@@ -438,34 +470,73 @@ at the following valley and never in the middle of a period.
 6.2 Loop model
 --------------
 
-The loop is modelled per frame with states e_k (phase error of frame k, fine
-steps), I_k (integrator, fine steps per period) and u_(k−1) (the previous
-correction). With Kp = KP.MANT·2^-KP.SHIFT and Ki = KI.MANT·2^-KI.SHIFT,
-δ the master period minus P_NOM in local fine steps, and d the number of
-periods of a frame interval that still run with the previous word:
+The loop is modelled per frame with the phase error e_k of frame k and the
+integrator I_k, both in fine steps and fine steps per period, and with the
+gains per period Kp = KP.MANT·2^-S_p and Ki = KI.MANT·2^-S_i. δ is the master
+period minus P_NOM in local fine steps. The update of frame k applies from
+the reference commit point of valley d after boundary k, so with d = q·M + r
+(0 ≤ r < M) the interval from boundary k to boundary k + 1 runs r periods on
+u_(k−q−1) and M − r periods on u_(k−q):
 
 .. code-block:: text
 
    I_(k+1) = I_k + Ki·e_k
    u_k     = I_(k+1) + Kp·e_k
-   e_(k+1) = e_k − (M − d)·(u_k − δ) − d·(u_(k−1) − δ)
+   e_(k+1) = e_k − r·(u_(k−q−1) − δ) − (M − r)·(u_(k−q) − δ)
 
-d is the number of reference periods from the frame boundary to the first
-reference commit point after the servo result, that is
-ceil((A + 78·12 + 16 + 64 + REF_LEAD) / T_cycles) with A in cycles. The
-verification plan's dlsim script builds the state-space form of this model.
+A frame reported after the next local boundary has q = 1, and every frame
+that the rule on M of section 16 allows has d ≤ M + ceil(1064 / T_cycles).
+The delay d depends on the arrival offset A, which grows along the chain, so
+the servo divides its gains by 2^L, the power of two above M + n:
 
-Track gains must keep the two slowest closed-loop poles of this model at a
-magnitude of at least 1 − 1/16 per frame. The third pole comes from the
-one-frame delay of u and is close to 0. The reset gains meet this at M = 16 and 1 MHz.
-The acquire gains are not bounded.
+* n is the number of reference commit points, from that of boundary s on,
+  that have passed by the cycle in which the frame is reported,
+* L is the bit length of M + n, so 2^L > M + n.
+
+The update applies at the commit point of valley n or n + 1 after the
+boundary, so d is n or n + 1 and 2^L ≥ M + d. The gain per frame is then
+KP.MANT·2^-(KP.SHIFT + c)·M / 2^L, between 1/(2·(1 + d/M)) and 1/(1 + d/M) of
+the register value, and it falls as the delay grows. The verification plan's
+dlsim script builds the state-space form of this model.
+
+Gains are bounded as follows, where Kp_r = KP.MANT·2^-KP.SHIFT and
+Ki_r = KI.MANT·2^-KI.SHIFT are the register values before normalization.
+Every closed-loop pole must lie inside the unit circle for every M, every
+d ≤ M + ceil(1064 / T_cycles) with T_cycles from 240 to 4,800, and both
+choices of L. Acquire gains must keep the largest pole at or below 0.99 over
+that range. Track gains must keep the two slowest poles at or above 0.9 at
+M = 8 and M = 16 with d ≤ 10, which sets the loop bandwidth that filters the
+edge jitter. The reset gains give the poles listed below.
+
+.. table:: Pole magnitudes of the reset gains
+
+   ====  ======  ==  ============  ============
+   M     d       L   Acquire       Track
+   ====  ======  ==  ============  ============
+   8     2 .. 4  4   0.58 .. 0.63  0.94 .. 0.96
+   16    2 .. 4  5   0.63 .. 0.68  0.94 .. 0.96
+   16    9, 10   5   0.66 .. 0.69  0.94 .. 0.96
+   16    17, 18  6   0.88          0.98
+   256   3, 4    9   0.70          0.95
+   5     9, 10   4   0.96 .. 0.98  0.97
+   ====  ======  ==  ============  ============
+
+The last row is the worst case of the range, 2 MHz with M = 5 and a frame
+reported nearly one frame late. Over the whole range the largest acquire pole
+is 0.982 and the largest track pole 0.991. The update that follows a re-step
+sees only the drift of one frame, and the frequency step removes the
+frequency error of the first frame in one update, so the acquire loop starts
+from errors of a few fine steps.
 
 6.3 Phase step
 --------------
 
 The step is computed from the full 32-bit e_full of steps 1 to 3, never from
 the saturated e. The reference carrier and every time derived from it move by
-e_full fine steps, the fraction of Z is kept, and I, P and y are unchanged.
+e_full fine steps and the fraction of Z is kept. A phase step and a re-step
+leave I, P and y unchanged. The frequency step also stages the I, P and y of
+section 6.1, which the time base takes at its next reference commit point as
+any other update.
 A negative step can leave the next valley in the past. The time base then
 advances period by period, at most one period every two cycles, until the next
 valley lies in the future, and these periods produce no gate edges. They are
@@ -752,8 +823,8 @@ spaced as the master sends them.
 12.2 Hop calibration
 --------------------
 
-Each module calibrates the hop below it. A calibration starts once
-FREQ_SETTLED is set after reset, and again on CAL_CTRL.START. It is a run of
+Each module calibrates the hop below it. A calibration starts with the first
+frequency step after reset, and again on CAL_CTRL.START. It is a run of
 2^CAL_CTRL.LOG2 exchanges. The requester sets CAL_FOLLOWS in a forwarded
 SYNC frame and sends CAL_REQ on ``dn_tx_o`` after the minimum gap, at t1. The
 downstream module, whose upstream receiver is still on, timestamps the
@@ -779,8 +850,12 @@ neighbour.
 12.3 Calibration runs
 ---------------------
 
-The first run starts in the cycle after FREQ_SETTLED is first seen set after
-reset, unless a run is already in progress. Every later run starts on
+The first run starts in the cycle after the first frequency step after reset
+(section 5.3), unless a run is already in progress. Its first exchange
+follows the next forwarded SYNC frame, and exchanges answered before the
+responder's FREQ_SETTLED are repeated as unsettled, so every hop of a chain
+started together calibrates in parallel from the second acquire update of
+its responder on. Every later run starts on
 CAL_CTRL.START, and a START written during a run is ignored. LOG2, RETRY and
 TIMEOUT are sampled when a run starts, so a write to CAL_CTRL during a run
 applies to the next one. STATUS.CAL_BUSY and ``dn_rx_en_o`` are high from the
@@ -959,10 +1034,10 @@ given as expressions.
    0x028   HOLDOVER      RW      [7:0] HOLDOVER_LIMIT, 1..255. Reset 32
    0x02C   LOCK          RW      [15:0] LOCK_THRESH in fine steps, [19:16] LOCK_COUNT.
                                  Reset 2^FINE_W / 2 and 4
-   0x030   KP_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x30000, 22
-   0x034   KI_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x20000, 23
-   0x038   KP_TRK        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x31EB8, 25
-   0x03C   KI_TRK        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x28F5C, 30
+   0x030   KP_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x20000, 17
+   0x034   KI_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x20000, 19
+   0x038   KP_TRK        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x31EB8, 20
+   0x03C   KI_TRK        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x28F5C, 25
    0x040   I_MAX         RW      [30:0] integrator clamp in P units. Reset 0x2000_0000
    0x044   RECIP         RW      [17:0] MANT, [29:24] SHIFT. Reset 139810, 8 + FINE_W
    0x048   PHASE_CFG     RW      [4:0] BASE, [15:8] MODE (bit i: 1 sawtooth, 0 triangle).
@@ -996,10 +1071,14 @@ given as expressions.
    0x0E4   EVENT_EN      RW      interrupt enables. Reset 0
    ======  ============  ======  ========================================================
 
-The reset gains are for M = 16. The acquire pair (Kp = 3/64, Ki = 1/64)
-places the loop poles of section 6.2 near 0.5 per frame. The track pair
-(Kp = 0.00609, Ki = 0.000156) places the two slow poles near 0.94 and 0.95 per
-frame for d from 2 to 4.
+The gain registers hold values per 2^L periods, which the servo normalizes
+by the delay of each frame (section 6.2), so one pair of gains serves every M
+and every position in a chain. The reset acquire pair (Kp_r = 1, Ki_r = 1/4)
+places the loop poles at 0.58 to 0.69 per frame at M = 8 and M = 16 and
+keeps them at or below 0.982 over the supported range. The reset track pair
+(Kp_r = 0.195, Ki_r = 0.005) gives the per-period gains of 0.00609 and
+0.000156 at M = 16 with a frame reported within 15 periods of its boundary,
+and places the two slow poles at 0.94 to 0.96 per frame at M = 8 and M = 16.
 
 13.3 Events
 -----------
@@ -1151,6 +1230,13 @@ The fixed latencies and the programming limits are collected below.
    2^PERIOD_INT_W − 1                                    must not overlap the next
    DT_H + DT_L + 2·MINP < T / 2                          room for a pulse and a gap
    GUARD·2^F + W − A ≤ T + 16·2^F                        window opens on time
+   W ≥ M·T / 4096 + 4·LOCK_THRESH                        the drift of one frame at
+                                                         244 ppm and the loop's move
+                                                         after an update stay inside
+                                                         the next window
+   LOCK_THRESH ≥ 3·σ_e / q                               noise of the phase error,
+                                                         σ_e, must not restart the
+                                                         lock count or cause re-steps
    M·T > leading-edge chain latency + W                  frames arrive in their frame
    HOLDOVER_LIMIT ≥ 1                                    LOS is reachable
    LOCK_COUNT ≥ 1                                        lock is reachable

@@ -159,7 +159,13 @@ void BlockModel::reset() {
   cmd_pending_ = false;
   cmd_late_ = false;
   mismatch_pending_ = false;
-  respread_until_ = -1;
+  plan_.assign(nph_, PlanPhase());
+  plan_n_ = 0;
+  start_waiting_ = false;
+  start_k_ = 0;
+  waiting_low_ = 0;
+  planned_boundary_ = -1;
+  respread_log_.clear();
 
   phases_.assign(nph_, PhaseRun(static_cast<unsigned>(fine_w_)));
   for (auto& p : phases_) p.next_k = 0;
@@ -315,13 +321,12 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
     case reg::kFreqEst: value = static_cast<uint32_t>(servo_.freq_est) & 0x3FFFF; return true;
     case reg::kArrival: value = static_cast<uint32_t>(arrival_); return true;
     case reg::kPhaseStatus: {
-      uint32_t active = 0;
-      for (unsigned i = 0; i < nph_; ++i) {
-        const unsigned g = (regs_.at(reg::kPhaseCfg) & 0x1F) + i;
-        if (g < n_) active |= 1u << i;
-      }
-      value = active | (fault_in_ << 16);
-      mask = 0x00FF00FF;
+      // The next reference period is ambiguous between a commit point and its valley
+      const uint32_t latest = valleys_.back().active;
+      uint32_t unsure = 0;
+      for (int64_t k = std::max(base_, next_occur_ - 1); k <= last_index(); ++k) unsure |= valley(k).active ^ latest;
+      value = latest | (fault_in_ << 16);
+      mask = 0x00FF00FF & ~unsure;
       return true;
     }
     case reg::kFault: value = fault_latch_; return true;
@@ -521,7 +526,7 @@ void BlockModel::commit_ref(int64_t k, int64_t cycle) {
   next.seq = next.boundary ? ((v.seq + 1) & 0xFF) : v.seq;
   next.offset.assign(nph_, 0);
   valleys_.push_back(next);
-  compute_offsets(k + 1);
+  compute_offsets(k + 1, cycle);
   next_commit_ = k + 1;
 }
 
@@ -532,11 +537,18 @@ void BlockModel::occur_valley(int64_t k, int64_t cycle) {
   seq_now_ = v.seq;
   pidx_now_ = v.pidx;
   period_in_force_ = v.period;
-  valley_log_.push_back({k, v.z_int(), v.period, v.seq, v.boundary, v.skipped});
+  valley_log_.push_back({k, v.z_int(), v.period, v.seq, v.boundary, v.skipped, v.offset, v.active});
   if (v.boundary) {
     last_boundary_k_ = k;
     last_boundary_z_ = v.z_int();
     boundary_commands(k, cycle);
+    if (n_ != plan_n_ && locked_ && state_ != kAcquire) {
+      ++ambiguities_;
+      char text[160];
+      std::snprintf(text, sizeof(text), "N %u at the boundary of period %lld, planner still at %u", n_,
+                    static_cast<long long>(k), plan_n_);
+      notes_.push_back(text);
+    }
   }
   next_occur_ = k + 1;
 }
@@ -947,33 +959,72 @@ void BlockModel::arm_command(const Frame& f, int64_t cycle) {
 
 void BlockModel::boundary_commands(int64_t k, int64_t cycle) {
   const unsigned seq = valley(k).seq;
+
+  // A late count change goes first; a command due at the same boundary follows and wins
+  if (mismatch_pending_) {
+    mismatch_pending_ = false;
+    raise(kEvCmdApply, cycle);
+    raise(kEvCmdLate, cycle);
+    change_n(mismatch_n_, k, cycle);
+  }
   if (cmd_pending_ && (cmd_late_ || seq == cmd_seq_)) {
     raise(kEvCmdApply, cycle);
     if (cmd_late_) raise(kEvCmdLate, cycle);
     cmd_pending_ = false;
-    mismatch_pending_ = false;
     change_n(cmd_n_, k, cycle);
-    return;
-  }
-  if (mismatch_pending_) {
-    mismatch_pending_ = false;
-    raise(kEvCmdLate, cycle);
-    change_n(mismatch_n_, k, cycle);
   }
 }
 
 void BlockModel::change_n(unsigned n_new, int64_t k, int64_t cycle) {
+  (void)k;
   (void)cycle;
-  if (n_new == n_) return;
-  const unsigned n_old = n_;
   n_ = n_new;
-  auto recip = [](unsigned n) -> int64_t { return n ? round_div(int64_t{1} << 30, n) : 0; };
-  const int64_t lo = std::min(n_old, n_new);
-  const int64_t d = ((64 * std::max<int64_t>(lo - 1, 0) * std::llabs(recip(n_new) - recip(n_old))) >> 30) + 2;
-  respread_until_ = k + d + 70;
-  const int64_t span_from = valley(k).z_int() - (int64_t{2} << (fine_w_ + 9));
-  const int64_t span_to = span_from + (d + 72) * static_cast<int64_t>(valley(k).period >> 24);
-  for (unsigned i = 0; i < nph_; ++i) dont_care_[i].push_back({span_from, span_to});
+}
+
+// Count changes due at the boundary with sequence seq, in the order they apply
+std::vector<unsigned> BlockModel::changes_due(unsigned seq) const {
+  std::vector<unsigned> out;
+  if (mismatch_pending_) out.push_back(mismatch_n_);
+  if (cmd_pending_ && (cmd_late_ || seq == cmd_seq_)) out.push_back(cmd_n_);
+  return out;
+}
+
+// Violet-PWM Interface Specification, section 8.3
+void BlockModel::plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64_t cycle) {
+  const unsigned n_old = plan_n_;
+  RespreadRecord rec;
+  rec.k_a = k_a;
+  rec.k_first = k_first;
+  rec.n_old = n_old;
+  rec.n_new = n_new;
+  rec.cycle = cycle;
+  if (n_new == n_old) return;
+
+  auto recip = [](int64_t n) -> int64_t { return round_div(int64_t{1} << 30, n); };
+  const int64_t low = std::min(n_old, n_new);
+  const int64_t rest = start_waiting_ && start_k_ > k_first ? start_k_ - k_first : 0;
+  const int64_t delay = ((64 * (low - 1) * std::llabs(recip(n_new) - recip(n_old))) >> 30) + 2 + rest;
+  const unsigned waiting_low = start_waiting_ ? std::min(waiting_low_, n_old) : n_old;
+  const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
+  for (unsigned i = 0; i < nph_; ++i) {
+    const unsigned g = base + i;
+    PlanPhase& p = plan_[i];
+    if (g >= n_new) {
+      p.started = false;
+      p.waiting = false;
+    } else if (p.started && g < std::min(n_old, n_new)) {
+      p.waiting = false;
+    } else if (g >= waiting_low) {
+      p.started = false;
+      p.waiting = true;
+    }
+  }
+  start_waiting_ = waiting_low < n_new;
+  waiting_low_ = waiting_low;
+  start_k_ = k_first + delay;
+  rec.k_start = start_waiting_ ? start_k_ : -1;
+  plan_n_ = n_new;
+  respread_log_.push_back(rec);
 }
 
 int64_t BlockModel::target_offset(unsigned phase, int64_t t_ref, unsigned n) const {
@@ -982,20 +1033,45 @@ int64_t BlockModel::target_offset(unsigned phase, int64_t t_ref, unsigned n) con
   return round_div(int64_t{g} * t_ref, n);
 }
 
-void BlockModel::compute_offsets(int64_t k_next) {
+// Offsets of period k_next, at the reference commit point of period k_next - 1
+void BlockModel::compute_offsets(int64_t k_next, int64_t cycle) {
   const int64_t t_ref = static_cast<int64_t>(staged_ >> 24);
   Valley& v = valley(k_next);
-  const Valley& prev = valley(k_next - 1);
+  const bool placed = state_ == kAcquire || !locked_;
+  // Phase-count change of the boundary ahead, or of one passed since the last commit
+  if (placed) {
+    plan_n_ = n_;
+    start_waiting_ = false;
+    for (auto& p : plan_) p.waiting = false;
+  } else if (v.boundary) {
+    for (unsigned n_new : changes_due(v.seq)) plan_change(n_new, k_next, k_next, cycle);
+    planned_boundary_ = k_next;
+  } else if (k_next - 1 >= base_ && valley(k_next - 1).boundary && planned_boundary_ != k_next - 1) {
+    for (unsigned n_new : changes_due(valley(k_next - 1).seq)) plan_change(n_new, k_next - 1, k_next, cycle);
+    planned_boundary_ = k_next - 1;
+  }
+
+  if (start_waiting_ && k_next >= start_k_) start_waiting_ = false;
+  const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
+  v.active = 0;
   for (unsigned i = 0; i < nph_; ++i) {
-    const int64_t target = target_offset(i, t_ref, n_);
-    if (respread_until_ >= k_next && !prev.offset.empty()) {
-      const int64_t cur = prev.offset[i];
+    PlanPhase& p = plan_[i];
+    const int64_t target = target_offset(i, t_ref, plan_n_);
+    if (placed) {
+      p.started = base + i < plan_n_;
+      p.waiting = false;
+      p.off = target;
+    } else if (p.waiting && k_next >= start_k_) {
+      p.waiting = false;
+      p.started = true;
+      p.off = target;
+    } else if (p.started) {
       const int64_t step = t_ref >> 6;
-      const int64_t diff = target - cur;
-      v.offset[i] = std::llabs(diff) <= step ? target : cur + (diff > 0 ? step : -step);
-    } else {
-      v.offset[i] = target;
+      const int64_t diff = target - p.off;
+      p.off = std::llabs(diff) <= step ? target : p.off + (diff > 0 ? step : -step);
     }
+    v.offset[i] = p.off;
+    if (p.started) v.active |= 1u << i;
   }
 }
 
@@ -1013,9 +1089,8 @@ PhaseSetting BlockModel::setting_at(unsigned i, int64_t cycle) const {
   return s;
 }
 
-bool BlockModel::phase_wants_run(unsigned i, int64_t cycle) const {
-  const unsigned g = (regs_.at(reg::kPhaseCfg) & 0x1F) + i;
-  if (g >= n_) return false;
+bool BlockModel::phase_wants_run(unsigned i, int64_t cycle, uint32_t active) const {
+  if (!((active >> i) & 1u)) return false;
   if (!gate_en_.before(cycle)) return false;
   if (!locked_) return false;
   uint32_t latch = 0;
@@ -1033,7 +1108,7 @@ void BlockModel::commit_phase(unsigned i, int64_t k, int64_t cycle) {
   const int64_t t0 = v.z_int() + v.offset[i];
   const int64_t t1 = vn.z_int() + vn.offset[i];
   phase_valleys_[i].push_back(t0);
-  const bool wants = phase_wants_run(i, cycle) && !v.skipped;
+  const bool wants = phase_wants_run(i, cycle, v.active) && !v.skipped;
   const PhaseSetting s = setting_at(i, cycle);
   std::vector<LegEdge> out;
 
@@ -1042,7 +1117,7 @@ void BlockModel::commit_phase(unsigned i, int64_t k, int64_t cycle) {
     dont_care_[i].push_back({t0 - (int64_t{1} << fine_w_), t1 + (int64_t{3} << fine_w_)});
   }
   if (wants && !run.running) {
-    run.mod.start(t0, s, out);
+    run.mod.start(t0, t1, static_cast<int64_t>(v.period >> 24), s, out);
     run.running = true;
   } else if (!wants && run.running) {
     run.running = false;

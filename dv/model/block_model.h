@@ -107,6 +107,17 @@ struct ValleyRecord {
   unsigned seq = 0;
   bool boundary = false;
   bool skipped = false;
+  std::vector<int64_t> offset;
+  uint32_t active = 0;
+};
+
+// One phase-count change as the planner applies it
+struct RespreadRecord {
+  int64_t k_a = 0;      // first period of the boundary
+  int64_t k_first = 0;  // first period that slews
+  int64_t k_start = -1; // added phases start here, -1 when none
+  unsigned n_old = 0, n_new = 0;
+  int64_t cycle = 0;
 };
 
 class BlockModel {
@@ -137,6 +148,7 @@ class BlockModel {
   const std::vector<Capture>& updates() const { return updates_; }
   const std::vector<WindowRecord>& windows() const { return window_log_; }
   const std::vector<ValleyRecord>& valleys() const { return valley_log_; }
+  const std::vector<RespreadRecord>& respreads() const { return respread_log_; }
   const std::vector<std::string>& notes() const { return notes_; }
   unsigned ambiguities() const { return ambiguities_; }
   int64_t lock_cycle() const { return lock_cycle_; }
@@ -181,6 +193,7 @@ class BlockModel {
     unsigned pidx = 0;
     unsigned seq = 0;
     std::vector<int64_t> offset;
+    uint32_t active = 0;
     int64_t z_int() const { return zq >> 24; }
   };
 
@@ -246,11 +259,13 @@ class BlockModel {
   void arm_command(const Frame& f, int64_t cycle);
   void boundary_commands(int64_t k, int64_t cycle);
   void change_n(unsigned n_new, int64_t k, int64_t cycle);
+  std::vector<unsigned> changes_due(unsigned seq) const;
+  void plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64_t cycle);
   int64_t target_offset(unsigned phase, int64_t t_ref, unsigned n) const;
-  void compute_offsets(int64_t k_next);
+  void compute_offsets(int64_t k_next, int64_t cycle);
   void commit_phase(unsigned i, int64_t k, int64_t cycle);
   void force_off(unsigned i, int64_t cycle, int64_t slack);
-  bool phase_wants_run(unsigned i, int64_t cycle) const;
+  bool phase_wants_run(unsigned i, int64_t cycle, uint32_t active) const;
   PhaseSetting setting_at(unsigned i, int64_t cycle) const;
 
   unsigned nph_;
@@ -322,7 +337,20 @@ class BlockModel {
   bool cmd_late_ = false;
   bool mismatch_pending_ = false;
   unsigned mismatch_n_ = 0;
-  int64_t respread_until_ = -1;
+
+  // Re-spread
+  struct PlanPhase {
+    bool started = false;
+    bool waiting = false;
+    int64_t off = 0;
+  };
+  std::vector<PlanPhase> plan_;
+  unsigned plan_n_ = 0;
+  bool start_waiting_ = false;
+  int64_t start_k_ = 0;
+  unsigned waiting_low_ = 0;
+  int64_t planned_boundary_ = -1;
+  std::vector<RespreadRecord> respread_log_;
 
   // Phases
   std::vector<PhaseRun> phases_;

@@ -35,8 +35,8 @@ class PhaseModulator {
  public:
   explicit PhaseModulator(unsigned fine_w) : fine_w_(fine_w) {}
 
-  // Start at valley v with s low and L = v; emits the low side turn-on at v
-  void start(int64_t v, const PhaseSetting& setting, std::vector<LegEdge>& out);
+  // Start at valley v of a period ending at v_next, with s low
+  void start(int64_t v, int64_t v_next, int64_t t_ref, const PhaseSetting& setting, std::vector<LegEdge>& out);
 
   // One period from valley v to v_next with reference period t_ref
   PeriodPlan period(int64_t v, int64_t v_next, int64_t t_ref, const PhaseSetting& setting,
@@ -53,6 +53,7 @@ class PhaseModulator {
   unsigned fine_w_;
   bool s_v_ = false;
   int64_t low_on_ = 0;  // L: time the low side last turned on or will turn on
+  bool low_idle_ = false;  // low side left off by a start, so its first turn-off is no edge
 };
 
 }  // namespace vp

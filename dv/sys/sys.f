@@ -8,6 +8,7 @@ tests_self.cpp
 tests_lock.cpp
 tests_frames.cpp
 tests_output.cpp
+tests_respread.cpp
 tests_chain.cpp
 tests_chain_more.cpp
 tests_power.cpp

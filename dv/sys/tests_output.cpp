@@ -389,6 +389,112 @@ void reset_leg_on(Env& env) {
   report.figure("reset_leg_off_edges", off_at_edge ? 1 : 0, "");
 }
 
+// =============================================================================
+// First period after a start carries the commanded pulse
+// =============================================================================
+
+// Starts at lock and after each re-enable of the gates, in sawtooth and in
+// triangle mode with a nominal rise less than MINP after the valley
+void sawtooth_start(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  b.create();
+  b.master->n_active = b.dut->nph;
+  b.start();
+  b.hook();
+  Dut& d = *b.dut;
+  const int64_t one = int64_t{1} << d.fine_w;
+  const int64_t t = 480 * one;
+  const int64_t minp = 4 * one;
+  env.write(d, reg::kPhaseCfg, 0xFF00);
+  env.write(d, reg::kDeadtime, static_cast<uint32_t>(one | (one << 16)));
+
+  // Duties: mid, near the 0 % threshold, high, and a triangle rise inside MINP
+  auto duties = [&](unsigned round, unsigned i) -> unsigned {
+    const int64_t w_tri = t - 200 * one / 32;
+    const int64_t w_low = one + minp + 3 + static_cast<int64_t>(env.rng() % (8 * one));
+    const int64_t w_high = t - (one + minp) - 40 * one / 32 - static_cast<int64_t>(env.rng() % (4 * one));
+    const int64_t pick[4] = {w_tri, w_low, w_high, static_cast<int64_t>(env.rng() % t)};
+    const int64_t w = pick[(round + i) % 4];
+    return static_cast<unsigned>(std::min<int64_t>(0xFFFF, (w << 16) / t + 1));
+  };
+  std::vector<int64_t> starts;
+  std::vector<std::vector<unsigned>> duty_of(1);
+  for (unsigned i = 0; i < d.nph; ++i) {
+    duty_of[0].push_back(duties(0, i));
+    d.beat(i, duty_of[0][i]);
+  }
+  b.enable();
+  CHECK(b.wait_lock(300) > 0, "no lock");
+  if (report.errors) return;
+  starts.push_back(d.model->lock_cycle() << d.fine_w);
+  b.run_frames(1);
+  for (unsigned round = 1; round < 7; ++round) {
+    env.write(d, reg::kCtrl, 1);
+    env.write(d, reg::kPhaseCfg, (round % 2 ? 0xFFu : 0x00u) << 8);
+    duty_of.emplace_back();
+    for (unsigned i = 0; i < d.nph; ++i) {
+      duty_of.back().push_back(duties(round, i));
+      d.beat(i, duty_of.back()[i]);
+    }
+    env.run_cycles(d, 480 * 2 + env.rng() % 480);
+    starts.push_back(b.fine_now());
+    env.write(d, reg::kCtrl, 3);
+    env.run_cycles(d, 480 * 4);
+  }
+  starts.push_back(b.fine_now());
+
+  // First pulse of each phase after each start against the command
+  unsigned checked = 0, bad = 0;
+  int64_t worst = 0;
+  for (unsigned i = 0; i < d.nph; ++i) {
+    const auto& high = d.legs[2 * i];
+    std::vector<std::pair<int64_t, int64_t>> per;  // phase valley and T
+    for (const ValleyRecord& r : d.model->valleys()) {
+      if (r.offset.size() > i) per.push_back({r.z_int + r.offset[i], static_cast<int64_t>(r.period >> 24)});
+    }
+    for (size_t x = 0; x + 1 < starts.size(); ++x) {
+      int64_t on = -1, off = -1;
+      for (const GateEdge& g : high) {
+        if (g.epoch != d.epoch() || g.fine_t < starts[x] || g.fine_t >= starts[x + 1]) continue;
+        if (g.level && on < 0) on = g.fine_t;
+        else if (!g.level && on >= 0) {
+          off = g.fine_t;
+          break;
+        }
+      }
+      if (on < 0 || off < 0) continue;
+
+      // The period that holds the rise
+      const int64_t rise = on - one;
+      size_t k = 0;
+      while (k + 1 < per.size() && per[k + 1].first <= rise) ++k;
+      if (k + 1 >= per.size()) continue;
+      const int64_t want_w = (int64_t{duty_of[x][i]} * per[k].second + 32768) >> 16;
+      const int64_t off_time = per[k + 1].first - per[k].first - want_w;
+      if (want_w < one + minp || off_time < one + minp) continue;
+      const int64_t err = (off - rise) - want_w;
+      worst = std::max<int64_t>(worst, std::llabs(err));
+      ++checked;
+      if (std::llabs(err) > 1) {
+        ++bad;
+        report.fail("phase %u start %zu: first pulse %lld fine steps wide, commanded %lld (period from fine %lld)", i, x,
+                    static_cast<long long>(off - rise), static_cast<long long>(want_w),
+                    static_cast<long long>(per[k].first));
+      }
+    }
+  }
+  report.figure("start_first_pulses_checked", checked, "pulses");
+  report.figure("start_first_pulse_worst_error", static_cast<double>(worst), "fine steps");
+  CHECK(checked >= d.nph * 4, "only %u first pulses checked", checked);
+  CHECK(bad == 0, "%u first pulses differ from the command", bad);
+  unsigned compared = 0;
+  const unsigned edges = b.check_pulses(starts.front(), b.fine_now() - (600 << d.fine_w), &compared);
+  report.figure("start_edges_compared", compared, "edges");
+  CHECK(edges == 0, "%u gate edges differ from the model", edges);
+  CHECK(b.check_overlap(d.fine_to_fs(starts.front()), env.now_fs()) == 0, "complementary legs overlap");
+}
+
 Register r1("axis", axis);
 Register r2("pulses", pulses);
 Register r3("no_overlap", no_overlap);
@@ -397,6 +503,7 @@ Register r5("los", los);
 Register r6("reset_mid", reset_mid);
 Register r7("reset_leg_on", reset_leg_on);
 Register r8("cal_idle_after_reset", cal_idle_after_reset);
+Register r9("sawtooth_start", sawtooth_start);
 
 }  // namespace
 

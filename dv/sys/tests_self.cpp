@@ -233,7 +233,7 @@ void selftest_pulse(Env& env) {
       std::vector<LegEdge> out;
       std::vector<int64_t> minp_at;
       int64_t v = 1000 * one;
-      mod.start(v, s, out);
+      mod.start(v, v + t, t, s, out);
       for (unsigned k = 0; k < 40; ++k) {
         const unsigned pick = env.rng() % 6;
         s.duty = pick == 0   ? 0
