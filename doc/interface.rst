@@ -433,7 +433,7 @@ minus infinity unless stated.
    Step  Operation
    ====  ====================================================================
    1     c_loc = corr + (((corr >> 6) · y) >>> 22), in 2^-7 coarse steps
-   2     c_f = (c_loc + 2^(6 − FINE_W)) >> (7 − FINE_W), in fine steps
+   2     c_f = c_loc >> (7 − FINE_W), in fine steps
    3     e_full = (ts − c_f) − Zf, 32-bit signed
    4     e = e_full saturated to 18 bits signed
    5     term_i = (KI.MANT · e) shifted left by 24 − S_i (right when
@@ -446,6 +446,11 @@ minus infinity unless stated.
    9     y = ((I >>> 14) saturated to 18 bits · RECIP.MANT) >>> RECIP.SHIFT,
          saturated to 18 bits signed
    ====  ====================================================================
+
+Step 2 rounds down on purpose. A timestamp truncates to its fine step, so it
+is half a fine step early on average, and c_f = floor(c / q) is the integer
+nearest to c / q − 1/2, which cancels that half step to within the rounding
+of one integer.
 
 I is held in P units (24 fraction bits) and is at most 31 bits in magnitude,
 because I_MAX is 31 bits. y is the frequency estimate I / P_NOM with an LSB of
@@ -1238,6 +1243,12 @@ The fixed latencies and the programming limits are collected below.
                                                          σ_e, must not restart the
                                                          lock count or cause re-steps
    M·T > leading-edge chain latency + W                  frames arrive in their frame
+   M·T > 1,000 cycles                                    the servo finishes between
+                                                         frames
    HOLDOVER_LIMIT ≥ 1                                    LOS is reachable
    LOCK_COUNT ≥ 1                                        lock is reachable
    ====================================================  ============================
+
+With the reset WIN.W and LOCK_THRESH the rule on W allows M·T up to 57,344
+cycles (119 µs), which is M = 11 at 100 kHz and M = 238 at 2 MHz. A larger M
+needs a wider WIN.W. The reset gains need no change for any M (section 6.2).
