@@ -5,7 +5,12 @@
 # Clock, in picoseconds
 set clk_period 2083
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Setup and hold margins. Hold compares two paths from the same clock edge, so
+# the period jitter in the setup margin does not apply to it. The hold margin
+# covers only what the propagated tree does not show.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold  20 [get_clocks clk]
 
 # Ports other than the clock and the asynchronous inputs. rst_ni is released
 # synchronously to clk_i, so it is timed as a synchronous input.
