@@ -781,10 +781,10 @@ as its CRC has been checked, whether or not the local window accepted it. The
 forwarded correction is the received correction plus the calibrated
 downstream hop delay plus the residence time, the launch time of the
 forwarded leading edge minus the received timestamp. The residence is counted
-in local fine steps and converted to master time, res_m = res − ((res · y) >>
-28) before it is added. CORR_VALID is forwarded set only when it was set in
-the received frame and the downstream hop calibration is complete, and
-CAL_FOLLOWS is set when a calibration exchange follows. The CRC is
+in local fine steps and converted to master time before it is added.
+CORR_VALID is forwarded set only when it was set in the received frame and
+the downstream hop calibration is complete, and CAL_FOLLOWS is set when a
+calibration run is in progress (section 12.3). The CRC is
 regenerated. A frame with a CRC error, code violation or TDC miss is not
 forwarded. The transmitter places the leading edge at a clock edge, so its
 launch time has a fine part of 0. M periods must exceed the chain latency
@@ -798,7 +798,7 @@ gap take 408 cycles, and a SYNC frame is reported at least 920 cycles after
 its leading edge was taken, so the request has left the line before the frame
 is reported. The residence of a forwarded frame is therefore its report
 latency plus 23 cycles, at every exchange count and every frame spacing that
-section 16 allows.
+section 16 allows (M·T ≥ 2,048 cycles in a calibrating chain).
 
 A timestamp truncates the transition time to its fine step, so the transition
 lies on average half a fine step after it. The residence is measured from that
@@ -817,8 +817,9 @@ round toward minus infinity as in section 6.1.
    ====  ====================================================================
 
 HOP is the hop delay in use (HOP_DELAY). y and HOP are taken 22 cycles
-before the launch. The downstream hop calibration is complete once a
-calibration run has ended since reset, with CAL_DONE or CAL_FAIL. The type,
+before the launch. The downstream hop calibration is complete once a run has
+been done since reset (section 12.3), and while HOP_DEFAULT is not zero. The
+type,
 sequence, active count and command fields are sent unchanged.
 
 The forwarder holds one SYNC frame. A SYNC frame reported before the previous
@@ -861,17 +862,20 @@ follows the next forwarded SYNC frame, and exchanges answered before the
 responder's FREQ_SETTLED are repeated as unsettled, so every hop of a chain
 started together calibrates in parallel from the second acquire update of
 its responder on. Every later run starts on
-CAL_CTRL.START, and a START written during a run is ignored. LOG2, RETRY and
+CAL_CTRL.START or repeats a failed run as described below, and a START
+written during a run is ignored. LOG2, RETRY and
 TIMEOUT are sampled when a run starts, so a write to CAL_CTRL during a run
 applies to the next one. STATUS.CAL_BUSY and ``dn_rx_en_o`` are high from the
 start of a run to its end.
 
 The first request of a run and every repeated request wait for the next
 forwarded SYNC frame, without a time limit, and follow it with CAL_FOLLOWS
-set in that frame. After a good response the next request is ready at once. A
-forwarded SYNC frame launched while any request waits to be sent carries
-CAL_FOLLOWS, and the request follows it. The exchange tag is an 8-bit count
-that advances by one for every request, repeats included.
+set in that frame. After a good response the next request is ready at once.
+Every SYNC frame forwarded while a run is in progress, in the cycle before
+its launch, carries CAL_FOLLOWS, so the downstream receiver stays on after it
+(section 5.2) whether a request waits or an exchange is in flight. A request
+that waits when a SYNC frame is forwarded follows it. The exchange tag is an
+8-bit count that advances by one for every request, repeats included.
 
 A ready request is launched at the first edge at which three conditions hold:
 ``dn_tx_o`` is idle with its minimum gap passed, no SYNC frame waits to be
@@ -879,7 +883,13 @@ forwarded, and the upstream receiver has no frame in progress. A frame is in
 progress from the cycle in which the receiver takes its leading edge, at most
 SYNC_STAGES + 2 cycles after the cycle of the transition, to the cycle in
 which the frame is reported or abandoned. The wait for these conditions has
-no time limit.
+no time limit. A SYNC frame is reported at most about 945 cycles after its
+leading edge was taken and is launched 23 cycles later, and with its gap it
+holds ``dn_tx_o`` for 960 cycles, so ``dn_tx_o`` is free from about 1,930
+cycles after the leading edge was taken until the next leading edge. This
+leaves room for a request only when frames are at least 2,048 cycles apart
+(section 16). With closer frames no request is launched and the run does not
+end.
 
 A response is good when it is a CRC-valid CAL_RESP with the awaited tag and
 SETTLED set, reported in cycles L + 1 to L + TIMEOUT, where L is the cycle in
@@ -891,7 +901,10 @@ CRC-valid frame of another type or with another tag is ignored, and the wait
 goes on. When no good or unsettled response has been reported by cycle
 L + TIMEOUT, the exchange fails in cycle L + TIMEOUT + 1. A failed exchange is
 repeated, and the run fails at the failed exchange that follows RETRY repeats.
-The outcomes of a run are listed below.
+A frame on ``dn_rx_i`` reported while no request is outstanding, that is
+outside the cycles L + 1 to L + TIMEOUT of the last request or after its
+exchange has ended, is ignored and uses no retry. The outcomes of a run are
+listed below.
 
 .. table:: Calibration outcomes
 
@@ -905,9 +918,21 @@ The outcomes of a run are listed below.
                                          CAL_FAIL is raised
    =======  ===========================  ======================================
 
-Every run raises exactly one of the two events. Once set, STATUS.CAL_DONE
-stays set until reset. Until the first run is done the hop delay in use is
-HOP_DEFAULT, and a write to HOP_DEFAULT applies at once.
+Every run that ends raises exactly one of the two events. Once set,
+STATUS.CAL_DONE stays set until reset. Until the first run is done the hop
+delay in use is HOP_DEFAULT, and a write to HOP_DEFAULT applies at once.
+
+A run starts in a cycle in which CAL_BUSY is clear, CAL_BUSY is set from the
+next cycle, and the run raises its event in the first cycle in which
+CAL_BUSY is clear again. CAL_CTRL.START takes effect in the cycle after the
+access phase of its write. It starts a run when CAL_BUSY is clear in that
+cycle and is ignored otherwise.
+
+Until a run has been done since reset, and while HOP_DEFAULT is zero, a
+failed run is followed by a new run with the rules of the first, which starts
+in the cycle in which the failed run raises its event. A module with no module
+below it therefore repeats its runs until software writes a nonzero
+HOP_DEFAULT, which also makes the hop complete for CORR_VALID (section 12.1).
 
 12.4 Hop delay arithmetic
 -------------------------
@@ -955,12 +980,15 @@ frequency offset from the master.
 T_turn is about 406 cycles (845 ns) and T_rtt is T_turn plus twice the hop
 delay. The mean of HOP − H over many runs is within u plus the frequency
 term, because the first two terms average out when the jitter spreads each
-edge over more than a fine step. Every run is within the sum of the four
-bounds. With the reset values (N = 8) and 200 ps RMS jitter, the jitter term
-is 200 ps and the sum is 249 ps at FINE_W = 5 plus the frequency term, which
-is 9 ps when \|δy\| ≤ 10 ppm at both ends. A module answers with SETTLED only
-once its frequency estimate has settled (section 12.5), so δy_rsp is the
-settled error and never the full crystal offset.
+edge over more than a fine step. The jitter term is four standard deviations
+of the average of the 2N jittered edges, so with Gaussian jitter a run
+exceeds the sum of the four bounds with a probability of about 6·10^-5, and a
+test over many runs sets its limit to match. With the reset values (N = 8)
+and 200 ps RMS jitter, the jitter term is 200 ps and the sum is 249 ps at
+FINE_W = 5 plus the frequency term, which is 9 ps when \|δy\| ≤ 10 ppm at
+both ends. A module answers with SETTLED only once its frequency estimate has
+settled (section 12.5), so δy_rsp is the settled error and never the full
+crystal offset.
 
 12.5 Responder
 --------------
@@ -1195,6 +1223,9 @@ resource is listed below.
    fault and a pending edge in one cycle  the force wins and the edge is discarded
    software recalibration during a        ignored; the run in progress completes
    calibration run
+   START in the cycle in which a run      a new run starts, with the values of
+   raises its event                       CAL_CTRL in that cycle
+   frame on dn_rx between exchanges       ignored, no retry is used
    write of FAULT while the input is      the latch stays set
    still high
    clearing CTRL.EN during a servo        the update is abandoned and the state goes
@@ -1245,6 +1276,9 @@ The fixed latencies and the programming limits are collected below.
    M·T > leading-edge chain latency + W                  frames arrive in their frame
    M·T > 1,000 cycles                                    the servo finishes between
                                                          frames
+   M·T ≥ 2,048 cycles in a chain of two or more modules  a calibration request fits
+                                                         between forwarded frames
+                                                         (section 12.3)
    HOLDOVER_LIMIT ≥ 1                                    LOS is reachable
    LOCK_COUNT ≥ 1                                        lock is reachable
    ====================================================  ============================
