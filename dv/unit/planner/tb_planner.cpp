@@ -610,6 +610,38 @@ class Bench {
     }
   }
 
+  // A locked report that names the boundary held since reset, before any
+  // boundary has passed, has no local count to compare with
+  void test_report_before_boundary() {
+    begin("report_before_boundary");
+    int base = nph_ == 8 ? 0 : static_cast<int>(irand(0, 4));
+    reset(base, 4);
+    pidx_ = 1;
+    const int held = seq_;
+
+    // Step in ACQUIRE, then locked with another count for the same boundary
+    Report acq;
+    acq.frame.acquire = true;
+    acq.frame.win_seq = held;
+    acq.frame.n_active = 32;
+    issue(acq);
+    for (int i = 0; i < 9; ++i) tick();
+    slot({});
+    set_state(kStTrack, true);
+    tick();
+    tick();
+    Report locked;
+    locked.frame.win_seq = held;
+    locked.frame.n_active = 4;
+    issue(locked);
+    for (int i = 0; i < 9; ++i) tick();
+
+    // Boundaries that follow keep the count
+    for (int i = 0; i < 12; ++i) slot({});
+    if (model_->n() != 32) fail("model count changed");
+    end();
+  }
+
   // Period change while phases are moving
   void test_period_change() {
     for (int round = 0; round < 4; ++round) {
@@ -787,6 +819,7 @@ int main(int argc, char **argv) {
   bench.test_commands();
   bench.test_jump();
   bench.test_recovery();
+  bench.test_report_before_boundary();
   bench.test_period_change();
   for (int run = 0; run < 8; ++run) bench.test_random(200);
   return bench.finish();
