@@ -597,10 +597,10 @@ valley queue of every phase, and a valley whose commit point has already
 passed when it reaches the head of its queue, as after a catch-up, is
 dropped. Either event produces no gate edges for the periods removed and
 stops the phase, which starts again at a later valley (section 10.3). The
-carriers therefore take no catch-up flag from the time base. Steps are taken
-only in ACQUIRE and LOS (section 5.3), where every phase is forced off, so no
-state in which the gates run takes a step, and a removed period never cuts a
-running pulse.
+carriers therefore take no catch-up flag from the time base. Phase steps,
+frequency steps and re-steps are taken only in ACQUIRE and LOS (section 5.3),
+where every phase is forced off, so no state in which the gates run takes a
+step, and a removed period never cuts a running pulse.
 
 8 Planner
 =========

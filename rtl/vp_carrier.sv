@@ -41,6 +41,10 @@ module vp_carrier
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_COUNT_W = 2;
 
+  // A period's length is known once the next valley follows it, so the tail
+  // entry holds none
+  localparam int unsigned LEN_DEPTH = QUEUE_DEPTH - 1;
+
   // Shadows load at the end of the cycle SHADOW_LEAD cycles before the valley
   // cycle, which is the cycle in which the gate outputs choose an edge at the
   // valley. The period in force then changes together with its first edge.
@@ -99,8 +103,8 @@ module vp_carrier
 
   time_t [NPH-1:0][  QUEUE_DEPTH-1:0] valley_time_d;
   time_t [NPH-1:0][  QUEUE_DEPTH-1:0] valley_time_q;
-  pint_t [NPH-1:0][  QUEUE_DEPTH-1:0] valley_len_d;
-  pint_t [NPH-1:0][  QUEUE_DEPTH-1:0] valley_len_q;
+  pint_t [NPH-1:0][    LEN_DEPTH-1:0] valley_len_d;
+  pint_t [NPH-1:0][    LEN_DEPTH-1:0] valley_len_q;
   logic  [NPH-1:0][  QUEUE_DEPTH-1:0] valley_active_d;
   logic  [NPH-1:0][  QUEUE_DEPTH-1:0] valley_active_q;
   logic  [NPH-1:0][QUEUE_COUNT_W-1:0] valley_count_d;
@@ -168,9 +172,12 @@ module vp_carrier
       if (pop[i]) begin
         for (int k = 0; k < QUEUE_DEPTH - 1; k++) begin
           valley_time_d[i][k]   = valley_time_q[i][k+1];
-          valley_len_d[i][k]    = valley_len_q[i][k+1];
           valley_active_d[i][k] = valley_active_q[i][k+1];
         end
+        for (int k = 0; k < LEN_DEPTH - 1; k++) begin
+          valley_len_d[i][k] = valley_len_q[i][k+1];
+        end
+        valley_len_d[i][LEN_DEPTH-1] = '0;
         valley_count_d[i] = valley_count_q[i] - 1'b1;
         committed_d[i] = 1'b0;
       end
@@ -188,13 +195,17 @@ module vp_carrier
           committed_d[i]    = 1'b0;
         end
         for (int k = 0; k < QUEUE_DEPTH; k++) begin
+          if (int'(valley_count_d[i]) == k) begin
+            valley_time_d[i][k]   = append_time_q[i];
+            valley_active_d[i][k] = append_active_q[i];
+          end
+        end
+        for (int k = 0; k < LEN_DEPTH; k++) begin
           if (int'(valley_count_d[i]) == k + 1) begin
             valley_len_d[i][k] = append_len_q;
           end
           if (int'(valley_count_d[i]) == k) begin
-            valley_time_d[i][k]   = append_time_q[i];
-            valley_len_d[i][k]    = '0;
-            valley_active_d[i][k] = append_active_q[i];
+            valley_len_d[i][k] = '0;
           end
         end
         valley_count_d[i] = valley_count_d[i] + 1'b1;

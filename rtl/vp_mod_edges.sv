@@ -155,10 +155,12 @@ module vp_mod_edges
   vp_mult_duty #(
       .DUTY_W(DUTY_W)
   ) u_mult (
-      .clk_i  (engine_clk),
-      .duty_i (a_duty_q),
-      .len_i  (a_len_q),
-      .width_o(c_width)
+      .clk_i    (clk_i),
+      .test_en_i(test_en_i),
+      .en_i     (en_i),
+      .duty_i   (a_duty_q),
+      .len_i    (a_len_q),
+      .width_o  (c_width)
   );
 
   // ===========================================================================
@@ -194,25 +196,25 @@ module vp_mod_edges
   // Stage D: 0 % test, off-time, low-side guard
   // ===========================================================================
 
-  logic                      d_valid_q;
-  mod_job_t                  d_q;
-  logic        [UPPER_W-1:0] d_valley_up_q;
-  logic        [UPPER_W-1:0] d_valley_down_q;
-  logic        [  SUM_W-1:0] d_low_min_q;
-  near_t                     d_width_q;
-  near_t                     d_width_dt_l_q;
-  logic                      d_zero_q;
-  logic signed [    LEN_W:0] d_off_q;
-  near_t                     d_guard_q;
-  near_t                     d_low_on_q;
+  logic                         d_valid_q;
+  mod_job_t                     d_q;
+  logic        [   UPPER_W-1:0] d_valley_up_q;
+  logic        [   UPPER_W-1:0] d_valley_down_q;
+  logic        [     SUM_W-1:0] d_low_min_q;
+  pint_t                        d_width_q;
+  logic        [PERIOD_INT_W:0] d_width_dt_l_q;
+  logic                         d_zero_q;
+  logic signed [       LEN_W:0] d_off_q;
+  near_t                        d_guard_q;
+  near_t                        d_low_on_q;
 
   always_ff @(posedge engine_clk) begin
     d_q             <= c_q;
     d_valley_up_q   <= c_valley_up_q;
     d_valley_down_q <= c_valley_down_q;
     d_low_min_q     <= c_low_min_q;
-    d_width_q       <= near_t'(c_width);
-    d_width_dt_l_q  <= near_t'(c_width) + near_t'(c_q.dt_l);
+    d_width_q       <= c_width;
+    d_width_dt_l_q  <= (PERIOD_INT_W + 1)'(c_width) + (PERIOD_INT_W + 1)'(c_q.dt_l);
     d_zero_q        <= TIME_W'(c_width) < TIME_W'(c_high_min_q);
     d_off_q         <= $signed({1'b0, c_len_q}) - $signed((LEN_W + 1)'(c_width));
     d_guard_q       <= c_low_on_q + near_t'(c_minp_q);
@@ -228,23 +230,23 @@ module vp_mod_edges
   // Triangle rise relative to the valley
   assign d_rise = near_t'(d_off_q) >>> 1;
 
-  logic                   e_valid_q;
-  mod_job_t               e_q;
-  logic     [UPPER_W-1:0] e_valley_up_q;
-  logic     [UPPER_W-1:0] e_valley_down_q;
-  logic                   e_zero_q;
-  logic                   e_full_q;
-  logic                   e_short_gap_q;
-  logic                   e_guard_late_q;
-  near_t                  e_guard_q;
-  near_t                  e_guard_dt_h_q;
-  near_t                  e_low_on_q;
-  near_t                  e_rise_q;
-  near_t                  e_rise_dt_h_q;
-  near_t                  e_tri_fall_q;
-  near_t                  e_tri_fall_dt_l_q;
-  near_t                  e_saw_fall_q;
-  near_t                  e_saw_fall_dt_l_q;
+  logic                      e_valid_q;
+  mod_job_t                  e_q;
+  logic     [   UPPER_W-1:0] e_valley_up_q;
+  logic     [   UPPER_W-1:0] e_valley_down_q;
+  logic                      e_zero_q;
+  logic                      e_full_q;
+  logic                      e_short_gap_q;
+  logic                      e_guard_late_q;
+  near_t                     e_guard_q;
+  near_t                     e_guard_dt_h_q;
+  near_t                     e_low_on_q;
+  near_t                     e_rise_q;
+  near_t                     e_rise_dt_h_q;
+  near_t                     e_tri_fall_q;
+  near_t                     e_tri_fall_dt_l_q;
+  pint_t                     e_saw_fall_q;
+  logic     [PERIOD_INT_W:0] e_saw_fall_dt_l_q;
 
   always_ff @(posedge engine_clk) begin
     e_q               <= d_q;
@@ -259,8 +261,8 @@ module vp_mod_edges
     e_low_on_q        <= d_low_on_q;
     e_rise_q          <= d_rise;
     e_rise_dt_h_q     <= d_rise + near_t'(d_q.dt_h);
-    e_tri_fall_q      <= d_rise + d_width_q;
-    e_tri_fall_dt_l_q <= d_rise + d_width_dt_l_q;
+    e_tri_fall_q      <= d_rise + near_t'(d_width_q);
+    e_tri_fall_dt_l_q <= d_rise + near_t'(d_width_dt_l_q);
     e_saw_fall_q      <= d_width_q;
     e_saw_fall_dt_l_q <= d_width_dt_l_q;
   end
@@ -315,18 +317,19 @@ module vp_mod_edges
       g_fall      = '0;
       g_fall_dt_l = e_dt_l;
     end else if (e_q.saw) begin
-      g_fall      = e_saw_fall_q;
-      g_fall_dt_l = e_saw_fall_dt_l_q;
+      g_fall = near_t'(e_saw_fall_q);
+      g_fall_dt_l = near_t'(e_saw_fall_dt_l_q);
     end else begin
       g_fall      = e_tri_fall_q;
       g_fall_dt_l = e_tri_fall_dt_l_q;
     end
 
-    // Low side: start turn-on, turn-off at the rise, turn-on after the fall
+    // Low side: start turn-on, turn-off at the rise, turn-on after the fall.
+    // A start that keeps the low side off sends no turn-off at the rise.
     low_valid[0]  = e_q.start && !g_start_low_off;
     low_time[0]   = '0;
     low_level[0]  = 1'b1;
-    low_valid[1]  = !g_zero && !e_q.high;
+    low_valid[1]  = !g_zero && !e_q.high && !g_start_low_off;
     low_time[1]   = g_rise;
     low_level[1]  = 1'b0;
     low_valid[2]  = !g_full && (!g_zero || e_q.high);
@@ -547,12 +550,11 @@ module vp_mod_edges
         g_low_on_next_q
       }
   );
-  localparam int unsigned MULT_FLOPS = 2 * $bits(a_duty_q) + 2 * $bits(a_len_q);
   localparam int unsigned PUSH_FLOPS = $bits(
       {push_o, push_high_count_o, push_high_o, push_low_count_o, push_low_o}
   );
 
-  localparam int unsigned EDGE_FLOPS = PIPE_FLOPS + MULT_FLOPS + PUSH_FLOPS;
+  localparam int unsigned EDGE_FLOPS = PIPE_FLOPS + PUSH_FLOPS;
 
   vp_clock_gate #(
       .FLOPS(EDGE_FLOPS)

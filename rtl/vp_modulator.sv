@@ -334,6 +334,9 @@ module vp_modulator
     `VP_ASSERT(a_no_job_at_valley, valley_i[i] |-> !job_q[i], clk_i, rst_ni)
   end
 
+  // Steps are taken only while every phase is forced off, so a period is never
+  // dropped from a phase that may run
+  `VP_ASSERT(a_skip_only_forced, (skip_i & ~force_i) == '0, clk_i, rst_ni)
   `VP_ASSERT(a_pick_onehot, $onehot0(pick_onehot), clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_ready_known, s_axis_tready_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_hold_known, hold_o, clk_i, rst_ni)

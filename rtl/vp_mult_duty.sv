@@ -10,6 +10,8 @@ module vp_mult_duty
     parameter int unsigned DUTY_W = 16
 ) (
     input  logic               clk_i,
+    input  logic               test_en_i,
+    input  logic               en_i,
     input  logic  [DUTY_W-1:0] duty_i,
     input  pint_t              len_i,
     output pint_t              width_o
@@ -36,7 +38,7 @@ module vp_mult_duty
   logic [ SLICE_W-1:0] len_mid;
   logic [   TOP_W-1:0] len_top;
 
-  logic [    PP_W-1:0] pp_low_low_q;
+  logic [  BYTE_W-1:0] pp_low_low_q;
   logic [    PP_W-1:0] pp_low_mid_q;
   logic [PP_TOP_W-1:0] pp_low_top_q;
   logic [    PP_W-1:0] pp_high_low_q;
@@ -54,9 +56,14 @@ module vp_mult_duty
   // Stage 1: partial products
   // ===========================================================================
 
+  logic [PP_W-1:0] pp_low_low;
+  logic            mult_clk;
+
+  assign pp_low_low = PP_W'(duty_low) * PP_W'(len_low);
+
   // Datapath only, qualified by the valid bits of the caller
-  always_ff @(posedge clk_i) begin
-    pp_low_low_q  <= PP_W'(duty_low) * PP_W'(len_low);
+  always_ff @(posedge mult_clk) begin
+    pp_low_low_q  <= pp_low_low[PP_W-1:SLICE_W];
     pp_low_mid_q  <= PP_W'(duty_low) * PP_W'(len_mid);
     pp_low_top_q  <= PP_TOP_W'(duty_low) * PP_TOP_W'(len_top);
     pp_high_low_q <= PP_W'(duty_high) * PP_W'(len_low);
@@ -70,16 +77,39 @@ module vp_mult_duty
 
   // The sum is taken from bit SLICE_W up. Below it only the lowest partial
   // product has bits and the rounding constant has none, so nothing carries.
-  assign upper = UPPER_W'(pp_low_low_q[PP_W-1:SLICE_W]) + UPPER_W'(pp_low_mid_q) +
+  assign upper = UPPER_W'(pp_low_low_q) + UPPER_W'(pp_low_mid_q) +
       (UPPER_W'(pp_low_top_q) << SLICE_W) + (UPPER_W'(pp_high_low_q) << (BYTE_W - SLICE_W)) +
       (UPPER_W'(pp_high_mid_q) << BYTE_W) + (UPPER_W'(pp_high_top_q) << (BYTE_W + SLICE_W)) +
       ROUND_UPPER;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge mult_clk) begin
     width_o <= upper[DROP_W+:PERIOD_INT_W];
   end
 
   logic unused_low;
-  assign unused_low = ^{pp_low_low_q[SLICE_W-1:0], upper[DROP_W-1:0]};
+  assign unused_low = ^{pp_low_low[SLICE_W-1:0], upper[DROP_W-1:0]};
+
+  // ===========================================================================
+  // Clock gate
+  // ===========================================================================
+
+  vp_clock_gate #(
+      .FLOPS($bits(
+          {
+            pp_low_low_q,
+            pp_low_mid_q,
+            pp_low_top_q,
+            pp_high_low_q,
+            pp_high_mid_q,
+            pp_high_top_q,
+            width_o
+          }
+      ))
+  ) u_mult_gate (
+      .clk_i    (clk_i),
+      .en_i     (en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (mult_clk)
+  );
 
 endmodule
