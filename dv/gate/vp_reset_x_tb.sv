@@ -90,6 +90,9 @@ module vp_reset_x_tb #(
     if ($isunknown(tready)) report(phase, cycle, "s_axis_tready_o", $sformatf("%b", tready));
     if ($isunknown(pready)) report(phase, cycle, "pready_o", $sformatf("%b", pready));
     if ($isunknown(irq)) report(phase, cycle, "irq_o", $sformatf("%b", irq));
+    if ($isunknown(pslverr)) report(phase, cycle, "pslverr_o", $sformatf("%b", pslverr));
+    if ($isunknown(up_tx)) report(phase, cycle, "up_tx_o", $sformatf("%b", up_tx));
+    if ($isunknown(dn_tx)) report(phase, cycle, "dn_tx_o", $sformatf("%b", dn_tx));
   endfunction
 
   function automatic void report(input string phase, input int unsigned cycle, input string name,
