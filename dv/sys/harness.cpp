@@ -603,6 +603,7 @@ void Dut::process_edge() {
   if (rst_) {
     ++counted_cycles;
     if (rx_en) ++rx_en_cycles;
+    if (dn_rx_en) ++dn_rx_en_cycles;
     count_gates();
     model->advance(m - origin_);
   }

@@ -260,6 +260,7 @@ class Dut {
   std::vector<std::vector<GateEdge>> legs;
   std::vector<bool> leg_on;
   int64_t rx_en_cycles = 0, counted_cycles = 0;
+  int64_t dn_rx_en_cycles = 0;
   double gated_enabled = 0;
   double gated_total = 0;
   int64_t gated_samples = 0;

@@ -13,6 +13,9 @@ tests_chain.cpp
 tests_chain_more.cpp
 tests_power.cpp
 tests_cal.cpp
+tests_chain4.cpp
+tests_chain8.cpp
+tests_range.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp

@@ -285,11 +285,17 @@ std::vector<int32_t> y_near(const Dut& d, int64_t cycle) {
   return out;
 }
 
-int64_t to_master(int64_t local, int32_t y) { return local - floor_shift(local * int64_t{y}, 28); }
+// Local fine steps to correction units of master time, rounded
+int64_t to_units(int64_t local, int32_t y, unsigned fw) {
+  return local * (int64_t{1} << (7 - fw)) - floor_shift(local * int64_t{y} + (int64_t{1} << (20 + fw)), 21 + fw);
+}
 
 int64_t wrap_diff(int64_t a, int64_t b) {
   return static_cast<int32_t>(static_cast<uint32_t>(a) - static_cast<uint32_t>(b));
 }
+
+// y that a module would have with no error, from the two crystals
+double true_y(const Dut& d, const Master& master) { return (master.cycle_fs() / d.cycle_fs() - 1.0) * 268435456.0; }
 
 }  // namespace
 
@@ -297,6 +303,7 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
                    unsigned log2, uint32_t hop_before, bool verbose) {
   HopCheck h;
   const unsigned fw = up.fine_w;
+  const int64_t half = int64_t{1} << (6 - fw);
   Line& down = *up.dn_tx_port->line;
   Line& back = *dn.up_tx_port->line;
   const uint32_t timeout = env.read(up, reg::kCalCtrl) >> 16;
@@ -307,34 +314,39 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
     uint32_t turn = 0;
   };
   std::vector<Exchange> good;
+  double dy_rsp = 0;
+  std::vector<int64_t> requests;
   for (LinkFrame& req : down.frames) {
     if (!req.launched || !req.complete || req.lead_fs < from_fs || req.launch_epoch != up.epoch()) continue;
     const Decoded q = decode_chips(*req.chips, true, false);
-    if (q.cls != kRxOk || q.frame.type != kCalReq || !req.stamped) continue;
+    if (q.cls != kRxOk || q.frame.type != kCalReq) continue;
+    requests.push_back(req.launch_fine);
+    if (!req.stamped) continue;
     for (LinkFrame& resp : back.frames) {
       if (!resp.launched || !resp.complete || resp.lead_fs < req.lead_fs) continue;
       const Decoded r = decode_chips(*resp.chips, true, false);
       if (r.cls != kRxOk || r.frame.type != kCalResp || r.frame.seq != q.frame.seq) continue;
 
-      // Turnaround of section 12.5, y taken 21 cycles before the launch
+      // Turnaround of section 12.5 from the centre of t2, y taken 21 cycles before the launch
       const int64_t turn = resp.launch_fine - req.ts_fine;
       bool turn_ok = false;
       for (int32_t y : y_near(dn, (resp.launch_fine >> fw) - 21)) {
-        const int64_t want = clamp(to_master(turn, y) << (7 - fw), 0, 0xFFFFFF);
+        const int64_t want = clamp(to_units(turn, y, fw) - half, 0, 0xFFFFFF);
         turn_ok = turn_ok || want == r.frame.corr;
+        if (r.frame.corr_valid) dy_rsp = std::max(dy_rsp, std::fabs(y - true_y(dn, master)));
       }
       ++h.turn_checked;
       if (!turn_ok) {
         ++h.turn_bad;
-        if (verbose) {
+        if (verbose && h.turn_bad <= 5) {
           report.fail("%s to %s: tag %u turnaround %u, t3 - t2 = %lld fine steps gives %lld", up.name.c_str(),
                       dn.name.c_str(), q.frame.seq, r.frame.corr, static_cast<long long>(turn),
-                      static_cast<long long>(turn << (7 - fw)));
+                      static_cast<long long>(to_units(turn, 0, fw) - half));
         }
       }
 
-      // Good when reported at the requester within TIMEOUT cycles of the launch
-      if (!resp.stamped || resp.ts_epoch != up.epoch()) break;
+      // Good when SETTLED and reported at the requester within TIMEOUT cycles of the launch
+      if (!r.frame.corr_valid || !resp.stamped || resp.ts_epoch != up.epoch()) break;
       const int64_t reported = (resp.ts_fine >> fw) + kCalRespBits * kBitCycles;
       if (reported > (req.launch_fine >> fw) + timeout) break;
       good.push_back({req.launch_fine, req.ts_fine, resp.launch_fine, resp.ts_fine, r.frame.corr});
@@ -342,34 +354,45 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
     }
   }
 
-  // Hop delay of section 12.4 from the first 2^LOG2 good exchanges
-  const size_t n = size_t{1} << log2;
-  h.exchanges = static_cast<unsigned>(std::min(good.size(), n));
+  // Hop delay of section 12.4 from the first N good exchanges, t4 at the centre of its step
+  const int64_t n = int64_t{1} << log2;
+  h.exchanges = static_cast<unsigned>(std::min<int64_t>(static_cast<int64_t>(good.size()), n));
   h.hop_read = env.read(up, reg::kHopDelay) & 0xFFFFFF;
-  h.hop_true = corr_units(master, delay_fs);
-  h.error_ps = (h.hop_read - h.hop_true) * master.cycle_fs() / 128.0 / 1e3;
-  if (good.size() >= n) {
+  const double unit_fs = master.cycle_fs() / 128.0;
+  h.hop_true = delay_fs / unit_fs;
+  h.error_ps = (h.hop_read - h.hop_true) * unit_fs / 1e3;
+  if (static_cast<int64_t>(good.size()) >= n) {
     h.complete = true;
     int64_t s_rtt = 0, s_turn = 0;
-    for (size_t i = 0; i < n; ++i) {
+    for (int64_t i = 0; i < n; ++i) {
       s_rtt += good[i].t4 - good[i].t1;
       s_turn += good[i].turn;
     }
     h.done_fine = good[n - 1].t4 + ((kCalRespBits * kBitCycles) << fw);
     bool first = true;
+    double dy_req = 0;
     for (int32_t y : y_near(up, h.done_fine >> fw)) {
-      const int64_t d = to_master(s_rtt, y) * (int64_t{1} << (7 - fw)) - s_turn;
-      const int64_t hop = clamp(floor_shift(d, log2 + 1), 0, 0xFFFFFF);
+      const int64_t d = to_units(s_rtt, y, fw) + n * half - s_turn;
+      const int64_t hop = clamp(floor_shift(d + n, log2 + 1), 0, 0xFFFFFF);
       if (first || hop == h.hop_read) h.hop_pred = hop;
       first = false;
       h.hop_match = h.hop_match || hop == h.hop_read;
+      dy_req = std::max(dy_req, std::fabs(y - true_y(up, master)));
     }
-    h.pred_error_ps = (h.hop_pred - h.hop_true) * master.cycle_fs() / 128.0 / 1e3;
+    h.pred_error_ps = (h.hop_pred - h.hop_true) * unit_fs / 1e3;
+
+    // Bound of section 12.4
+    const double t_turn = static_cast<double>(s_turn) / n * unit_fs;
+    const double t_rtt = t_turn + 2 * delay_fs;
+    const double jitter = std::max(up.dn_tx_port->jitter_fs, dn.up_tx_port->jitter_fs);
+    h.freq_term_ps = (t_rtt * dy_req + t_turn * dy_rsp) / 268435456.0 / 2 / 1e3;
+    h.bound_ps = (up.fine_fs() / 2 + unit_fs + 4 * jitter / std::sqrt(2.0 * n)) / 1e3 + h.freq_term_ps;
   }
 
-  // Forwarded corrections of section 12.1
+  // Forwarded corrections of section 12.1, each launched 23 cycles after its report
   Line& in = *up.up_line;
   size_t cursor = 0;
+  h.fwd_res_min = 1e30;
   for (LinkFrame& out : down.frames) {
     if (!out.launched || !out.complete || out.lead_fs < from_fs || out.launch_epoch != up.epoch()) continue;
     const Decoded o = decode_chips(*out.chips, true, false);
@@ -392,12 +415,21 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
     if (!src) continue;
     const int64_t res = wrap_diff(out.launch_fine, src->ts_fine);
     h.fwd_res_max = std::max(h.fwd_res_max, static_cast<double>(res) / (1 << fw));
+    h.fwd_res_min = std::min(h.fwd_res_min, static_cast<double>(res) / (1 << fw));
+
+    // No request launched while the frame was in progress upstream
+    const int64_t taken = (src->ts_fine >> fw) + 5;
+    const int64_t report_cycle = (out.launch_fine >> fw) - 23;
+    for (int64_t l : requests) {
+      if ((l >> fw) >= taken && (l >> fw) <= report_cycle) ++h.req_in_frame;
+    }
+
     const bool after_run = h.complete && out.launch_fine > h.done_fine + (int64_t{200} << fw);
     bool with_new = false, with_old = false;
     for (int32_t y : y_near(up, (out.launch_fine >> fw) - 22)) {
-      const int64_t base = int64_t{src_frame.corr} + (to_master(res, y) << (7 - fw));
-      with_new = with_new || std::min<int64_t>(base + h.hop_read, 0xFFFFFF) == o.frame.corr;
-      with_old = with_old || std::min<int64_t>(base + hop_before, 0xFFFFFF) == o.frame.corr;
+      const int64_t base = int64_t{src_frame.corr} + to_units(res, y, fw) - half;
+      with_new = with_new || clamp(base + h.hop_read, 0, 0xFFFFFF) == o.frame.corr;
+      with_old = with_old || clamp(base + hop_before, 0, 0xFFFFFF) == o.frame.corr;
     }
     ++h.fwd_checked;
     const bool ok = after_run ? with_new : (with_new || with_old);
@@ -414,7 +446,51 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
       }
     }
   }
+  if (!h.fwd_checked) h.fwd_res_min = 0;
   return h;
+}
+
+}  // namespace vp
+
+namespace vp {
+
+// =============================================================================
+// Chain of modules
+// =============================================================================
+
+void ChainBench::build(const Scenario& first, const std::vector<double>& ppm, const std::vector<double>& hops,
+                       const std::vector<double>& t0_ns) {
+  hop_ns = hops;
+  Scenario s0 = first;
+  s0.dut_ppm = ppm[0];
+  mods.push_back(std::make_unique<Bench>(env, s0));
+  mods[0]->create(t0_ns[0]);
+  for (size_t i = 1; i < ppm.size(); ++i) {
+    Scenario si = s0;
+    si.dut_ppm = ppm[i];
+    mods.push_back(std::make_unique<Bench>(env, si));
+    mods[i]->dut = &env.add_dut(si.dut_ppm, t0_ns[i]);
+    mods[i]->master = mods[0]->master;
+    env.chain(*mods[i - 1]->dut, *mods[i]->dut, hops[i - 1], first.jitter_ps);
+  }
+}
+
+void ChainBench::start(const std::function<void(unsigned, Bench&)>& extra) {
+  mods[0]->start();
+  for (size_t i = 1; i < mods.size(); ++i) {
+    env.reset(*mods[i]->dut, 6);
+    mods[i]->program();
+  }
+  for (size_t i = 0; i < mods.size(); ++i) {
+    if (extra) extra(static_cast<unsigned>(i), *mods[i]);
+  }
+  for (auto& m : mods) m->enable();
+}
+
+unsigned master_seq_at(const Master& master, const MasterLink& link, double t_fs) {
+  const double frame_fs = master.frame_m() * master.period_fs();
+  const int64_t f = static_cast<int64_t>(std::floor((t_fs - master.frame_zero_fs(0)) / frame_fs));
+  return (master.seq0 + static_cast<unsigned>(f) + static_cast<unsigned>(link.seq_skip)) & 0xFFu;
 }
 
 }  // namespace vp

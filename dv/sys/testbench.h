@@ -5,6 +5,7 @@
 
 #include <functional>
 #include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -75,6 +76,40 @@ struct Bench {
 };
 
 // =============================================================================
+// A master and a chain of modules, module 0 nearest the master
+// =============================================================================
+
+struct ChainBench {
+  Env& env;
+  std::vector<std::unique_ptr<Bench>> mods;
+  std::vector<double> hop_ns;  // hop i links module i to module i + 1
+  explicit ChainBench(Env& e) : env(e) {}
+
+  // Every module is created before the first clock edge
+  void build(const Scenario& first, const std::vector<double>& ppm, const std::vector<double>& hops,
+             const std::vector<double>& t0_ns);
+
+  // Reset and program every module, apply the extra writes, then enable them all
+  void start(const std::function<void(unsigned, Bench&)>& extra = nullptr);
+
+  size_t size() const { return mods.size(); }
+  Bench& operator[](size_t i) { return *mods[i]; }
+  Dut& dut(size_t i) { return *mods[i]->dut; }
+  Master& master() { return *mods[0]->master; }
+};
+
+// Master sequence of the frame in force at a time, on a link
+unsigned master_seq_at(const Master& master, const MasterLink& link, double t_fs);
+
+// Receiver on-time of one module over an interval
+struct RxShare {
+  int64_t up = 0, dn = 0, all = 0;
+  static RxShare of(const Dut& d) { return {d.rx_en_cycles, d.dn_rx_en_cycles, d.counted_cycles}; }
+  double up_pct(const RxShare& from) const { return all > from.all ? 100.0 * (up - from.up) / (all - from.all) : 0; }
+  double dn_pct(const RxShare& from) const { return all > from.all ? 100.0 * (dn - from.dn) / (all - from.all) : 0; }
+};
+
+// =============================================================================
 // Hop calibration and forwarding against the specification's arithmetic
 // =============================================================================
 
@@ -96,6 +131,10 @@ struct HopCheck {
   unsigned fwd_bad = 0;
   unsigned fwd_old_hop = 0;   // forwarded after the run with the old hop delay
   double fwd_res_max = 0;     // longest residence, cycles
+  double fwd_res_min = 0;     // shortest residence, cycles
+  unsigned req_in_frame = 0;  // requests launched while a SYNC frame was in progress upstream
+  double bound_ps = 0;        // bound of the specification on |HOP - true|
+  double freq_term_ps = 0;    // its frequency-estimate term
 };
 
 HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& master, int64_t from_fs = 0,

@@ -12,31 +12,37 @@ namespace vp {
 
 namespace {
 
-// Bound on |HOP_DELAY - true delay| in correction units, the figure chain_2
-// has always checked, held until the specification states one
-constexpr double kHopBound = 12;
+// Spread of the residence of forwarded frames, in cycles. A frame is launched
+// 23 cycles after its report, and the report moves with the sampler and the
+// receiver's chip alignment only.
+constexpr double kResidenceSpread = 4;
 
 // Prediction, bound and forwarding checks of one calibration run
 void check_run(Env& env, Dut& up, Dut& dn, const Master& master, double delay_fs, int64_t from_fs,
-               uint32_t hop_before, const char* tag, std::vector<double>& errors) {
+               uint32_t hop_before, const char* tag, std::vector<double>& errors, double* freq_term = nullptr) {
   const HopCheck h = check_hop(env, up, dn, delay_fs, master, from_fs, 3, hop_before);
   char name[64];
   std::snprintf(name, sizeof(name), "cal_%s_error", tag);
   report.figure(name, h.error_ps, "ps");
-  report.info("%s: delay %.4f ns, HOP_DELAY %u, predicted %lld, true %.2f units, %u exchanges, %u forwarded frames, "
-              "longest residence %.1f cycles",
-              tag, delay_fs / 1e6, h.hop_read, static_cast<long long>(h.hop_pred), h.hop_true, h.exchanges,
-              h.fwd_checked, h.fwd_res_max);
+  report.info("%s: delay %.4f ns, HOP_DELAY %u, predicted %lld, true %.2f units, bound %.1f ps, %u exchanges, "
+              "%u forwarded frames, residence %.1f to %.1f cycles",
+              tag, delay_fs / 1e6, h.hop_read, static_cast<long long>(h.hop_pred), h.hop_true, h.bound_ps,
+              h.exchanges, h.fwd_checked, h.fwd_res_min, h.fwd_res_max);
   errors.push_back(h.error_ps);
+  if (freq_term) *freq_term = std::max(*freq_term, h.freq_term_ps);
   CHECK(h.complete, "%s: %u good exchanges found, 8 expected", tag, h.exchanges);
   CHECK(!h.complete || h.hop_match, "%s: HOP_DELAY %u, section 12.4 gives %lld from the exchanges", tag, h.hop_read,
         static_cast<long long>(h.hop_pred));
-  CHECK(std::fabs(h.hop_read - h.hop_true) <= kHopBound, "%s: HOP_DELAY %u, true %.2f units (bound %.0f)", tag,
-        h.hop_read, h.hop_true, kHopBound);
+  CHECK(!h.complete || std::fabs(h.error_ps) <= h.bound_ps, "%s: HOP_DELAY %u, true %.2f units, error %.1f ps (bound %.1f)",
+        tag, h.hop_read, h.hop_true, h.error_ps, h.bound_ps);
   CHECK(h.turn_checked >= 8 && h.turn_bad == 0, "%s: %u of %u turnarounds differ from section 12.5", tag, h.turn_bad,
         h.turn_checked);
   CHECK(h.fwd_bad == 0, "%s: %u of %u forwarded corrections differ from section 12.1", tag, h.fwd_bad,
         h.fwd_checked);
+  CHECK(h.fwd_res_max - h.fwd_res_min <= kResidenceSpread, "%s: residence %.1f to %.1f cycles, a forwarded frame waited",
+        tag, h.fwd_res_min, h.fwd_res_max);
+  CHECK(h.req_in_frame == 0, "%s: %u requests launched while a SYNC frame was in progress upstream", tag,
+        h.req_in_frame);
 }
 
 // =============================================================================
@@ -45,10 +51,7 @@ void check_run(Env& env, Dut& up, Dut& dn, const Master& master, double delay_fs
 
 // Module 0 locks and calibrates the hop to module 1. The delay is then set to
 // eight points across one coarse step, first without and then with 200 ps RMS
-// edge jitter, and each point is calibrated again on CAL_CTRL.START. The TDC
-// truncates, so every timestamp is early by half a fine step on average and
-// the hop delay comes out short by as much. That offset is what keeps a
-// downstream module on its upstream neighbour's phase, and it stays inside the bound.
+// edge jitter, and each point is calibrated again on CAL_CTRL.START.
 void cal_sweep(Env& env) {
   Scenario s0;
   s0.dut_ppm = 60;
@@ -86,6 +89,7 @@ void cal_sweep(Env& env) {
   // Sweep: a new delay while the link is idle, then a run on START
   const double cycle = kNominalCycleFs;
   std::vector<double> quiet, noisy;
+  double freq_term = 0;
   for (unsigned pass = 0; pass < 2; ++pass) {
     for (unsigned k = 0; k < 8; ++k) {
       env.run_until([&] { return down.frame < 0 && back.frame < 0 && down.low_cycles > 200 && back.low_cycles > 200; },
@@ -112,7 +116,7 @@ void cal_sweep(Env& env) {
       std::snprintf(tag, sizeof(tag), "%s_%u", pass ? "jitter" : "clean", k);
       CHECK(done, "%s: no CAL_DONE within 100 periods of START", tag);
       if (!done) continue;
-      check_run(env, d0, d1, master, delay, from, hop_before, tag, pass ? noisy : quiet);
+      check_run(env, d0, d1, master, delay, from, hop_before, tag, pass ? noisy : quiet, &freq_term);
     }
   }
 
@@ -128,7 +132,12 @@ void cal_sweep(Env& env) {
   report.figure("cal_clean_error_worst", peak(quiet), "ps");
   report.figure("cal_jitter_error_mean", mean(noisy), "ps");
   report.figure("cal_jitter_error_worst", peak(noisy), "ps");
-  report.figure("cal_error_bound", kHopBound * master.cycle_fs() / 128.0 / 1e3, "ps");
+  const double unit_ps = master.cycle_fs() / 128.0 / 1e3;
+  const double mean_bound = unit_ps + freq_term + 4 * 200.0 / std::sqrt(16.0 * noisy.size());
+  report.figure("cal_jitter_mean_bound", mean_bound, "ps");
+  CHECK(std::fabs(mean(noisy)) <= mean_bound,
+        "mean hop error %.1f ps over %zu runs with jitter (u + frequency term + 4 sigma of the mean: %.1f ps)",
+        mean(noisy), noisy.size(), mean_bound);
 }
 
 Register r1("cal_sweep", cal_sweep);

@@ -19,10 +19,6 @@ int64_t master_frame_at(const Master& master, double t_fs) {
   return static_cast<int64_t>(std::floor((t_fs - master.frame_zero_fs(0)) / frame_fs));
 }
 
-unsigned master_seq_at(const Master& master, const MasterLink& link, double t_fs) {
-  return (master.seq0 + static_cast<unsigned>(master_frame_at(master, t_fs)) + static_cast<unsigned>(link.seq_skip)) &
-         0xFFu;
-}
 
 // =============================================================================
 // Long chain: each frame reported after the next local boundary
@@ -241,103 +237,6 @@ void corr_invalid(Env& env) {
 }
 
 // =============================================================================
-// Master and four modules from cold
-// =============================================================================
-
-void chain_4(Env& env) {
-  const double ppm[4] = {100, -100, 100, -100};
-  const double hop_ns[3] = {23.9, 41.3, 17.6};
-  const double t0_ns[4] = {3.1, 1.3, 0.7, 2.2};
-  Scenario s0;
-  s0.master_ppm = -100;
-  s0.dut_ppm = ppm[0];
-  std::vector<std::unique_ptr<Bench>> mods;
-  mods.push_back(std::make_unique<Bench>(env, s0));
-  mods[0]->create(t0_ns[0]);
-  for (unsigned i = 1; i < 4; ++i) {
-    Scenario si = s0;
-    si.dut_ppm = ppm[i];
-    mods.push_back(std::make_unique<Bench>(env, si));
-    mods[i]->dut = &env.add_dut(si.dut_ppm, t0_ns[i]);
-    mods[i]->master = mods[0]->master;
-    env.chain(*mods[i - 1]->dut, *mods[i]->dut, hop_ns[i - 1], 200);
-  }
-
-  mods[0]->start();
-  for (unsigned i = 1; i < 4; ++i) {
-    env.reset(*mods[i]->dut, 6);
-    mods[i]->program();
-  }
-  for (auto& m : mods) m->enable();
-
-  // Cold start of the whole chain
-  const int64_t start = env.now_fs();
-  const double period = mods[0]->period_fs();
-  double lock[4] = {-1, -1, -1, -1};
-  unsigned locked = 0;
-  while (locked < 4 && env.now_fs() - start < static_cast<int64_t>(3000 * period)) {
-    env.run_fs(static_cast<int64_t>(period));
-    const bool trace = std::getenv("VP_TRACE") != nullptr;
-    for (unsigned i = 0; i < 4; ++i) {
-      if (trace) {
-        const uint32_t st = mods[i]->status();
-        std::printf("  chain4 period %.0f m%u state %u locked %u settled %u cal_done %u cal_busy %u err %d\n",
-                    static_cast<double>(env.now_fs() - start) / period, i + 1, st & 7, (st >> 3) & 1, (st >> 5) & 1,
-                    (st >> 6) & 1, (st >> 7) & 1, static_cast<int32_t>(env.read(*mods[i]->dut, reg::kPhaseErr)));
-      }
-      if (lock[i] < 0 && (mods[i]->status() & 8)) {
-        lock[i] = static_cast<double>(env.now_fs() - start) / period;
-        ++locked;
-      }
-    }
-  }
-  char name[64];
-  for (unsigned i = 0; i < 4; ++i) {
-    std::snprintf(name, sizeof(name), "chain4_lock_periods_m%u", i + 1);
-    report.figure(name, lock[i], "periods from enable");
-    CHECK(lock[i] > 0, "module %u does not lock within 3000 periods", i + 1);
-  }
-  if (locked < 4) return;
-  report.figure("chain4_cold_start_periods", lock[3], "periods");
-  for (unsigned i = 0; i < 3; ++i) {
-    const uint32_t hop = env.read(*mods[i]->dut, reg::kHopDelay);
-    const double want = hop_ns[i] * 1e6 / (mods[0]->master->cycle_fs() / 128.0);
-    std::snprintf(name, sizeof(name), "chain4_hop_error_%u", i + 1);
-    report.figure(name, (hop - want) * mods[0]->master->cycle_fs() / 128.0 / 1e3, "ps");
-  }
-
-  // Carrier zero of module 4 over 4,000 periods. The measurement starts two
-  // periods after lock because the first edge after the gates open is no valley.
-  const int64_t from = env.now_fs() + static_cast<int64_t>(2 * period);
-  const unsigned frames = 4000 / s0.m;
-  for (unsigned f = 0; f < frames; ++f) {
-    for (auto& m : mods) m->run_frames(1, f % 16 == 0);
-  }
-  std::vector<double> err;
-  for (const auto& e : mods[3]->zero_errors(from, env.now_fs())) err.push_back(e.second / 1e3);
-  std::vector<double> settled;
-  for (const auto& e : mods[3]->zero_errors(from + static_cast<int64_t>(1000 * period), env.now_fs())) {
-    settled.push_back(e.second / 1e3);
-  }
-  report.figure("chain4_m4_zero_err_rms_after_1000", rms(settled), "ps");
-  report.figure("chain4_m4_zero_err_peak_after_1000", peak(settled), "ps");
-  double mean = 0;
-  for (double x : err) mean += x;
-  mean /= std::max<size_t>(1, err.size());
-  report.figure("chain4_m4_valleys", err.size(), "valleys");
-  report.figure("chain4_m4_zero_err_rms", rms(err), "ps");
-  report.figure("chain4_m4_zero_err_peak", peak(err), "ps");
-  report.figure("chain4_m4_zero_err_mean", mean, "ps");
-  for (unsigned i = 0; i < 4; ++i) {
-    const uint32_t st = mods[i]->status();
-    CHECK((st & 7) == kTrack && (st & 8), "module %u in state %u at the end", i + 1, st & 7);
-  }
-  CHECK(err.size() >= 3900, "only %zu valleys of module 4 measured", err.size());
-  CHECK(rms(err) <= 250, "module 4 carrier-zero error %.1f ps RMS (target 250)", rms(err));
-  CHECK(peak(err) <= 1000, "module 4 carrier-zero error %.1f ps peak (target 1000)", peak(err));
-}
-
-// =============================================================================
 // Second module of a locked chain reset alone
 // =============================================================================
 
@@ -424,7 +323,6 @@ void module_reset_alone(Env& env) {
 
 Register r1("long_chain_seq", long_chain_seq);
 Register r2("corr_invalid", corr_invalid);
-Register r3("chain_4", chain_4);
 Register r4("module_reset_alone", module_reset_alone);
 
 }  // namespace

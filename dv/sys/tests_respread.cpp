@@ -33,6 +33,8 @@ struct Schedule {
   unsigned n0 = 1;
   std::vector<Change> changes;
   std::function<bool(unsigned module, unsigned frame)> lost;
+  unsigned jump_from = ~0u;  // frames from here on carry their sequence plus jump
+  unsigned jump = 0;
 
   unsigned n_at(unsigned frame) const {
     unsigned n = n0;
@@ -48,10 +50,11 @@ struct Schedule {
       if (frame < c.frame_s && frame + c.lead >= c.frame_s) {
         p.frame.cmd_valid = true;
         p.frame.cmd_n_new = c.n_new;
-        p.frame.cmd_apply_seq = (seq0 + c.frame_s) & 0xFF;
+        p.frame.cmd_apply_seq = (seq0 + c.frame_s + (frame >= jump_from ? jump : 0)) & 0xFF;
         break;
       }
     }
+    if (frame >= jump_from) p.frame.seq = (p.frame.seq + jump) & 0xFF;
     if (lost && lost(module, frame)) p.send = false;
   }
 };
@@ -169,29 +172,24 @@ struct PulseFigures {
   int64_t min_low = INT64_MAX;
 };
 
-// Every active period carries one pulse of its commanded width, within one fine step
+// Every active period carries one pulse of its commanded width, within one fine
+// step, at the reset dead times
 void check_widths(const Dut& d, unsigned duty, int64_t from, int64_t to, PulseFigures& fig) {
   const BlockModel& m = *d.model;
   const int64_t one = int64_t{1} << d.fine_w;
+  const int64_t dt_h = 16 * one;
   const int64_t minp = 4 * one;
   for (unsigned i = 0; i < d.nph; ++i) {
     const std::vector<PhasePeriod> per = phase_periods(m, i);
     const auto& high = d.legs[2 * i];
     const auto& low = d.legs[2 * i + 1];
 
-    // Switch command from the edges: rise at the low side's turn-off, fall at the high side's
+    // Switch command from the high side: it rises DT_H before the turn-on and falls at the turn-off
     std::vector<std::pair<int64_t, int64_t>> pulses;
-    for (size_t a = 0; a < low.size(); ++a) {
-      if (low[a].level || low[a].epoch != d.epoch()) continue;
-      const int64_t r = low[a].fine_t;
-      int64_t f = -1;
-      for (const GateEdge& g : high) {
-        if (g.epoch == d.epoch() && !g.level && g.fine_t > r) {
-          f = g.fine_t;
-          break;
-        }
-      }
-      if (f >= 0) pulses.push_back({r, f});
+    for (size_t a = 0; a + 1 < high.size(); ++a) {
+      if (!high[a].level || high[a].epoch != d.epoch()) continue;
+      if (high[a + 1].level || high[a + 1].epoch != d.epoch()) continue;
+      pulses.push_back({high[a].fine_t - dt_h, high[a + 1].fine_t});
     }
 
     // On-times of both legs
@@ -503,6 +501,92 @@ void respread(Env& env, const SpreadCase& c, const char* tag) {
   CHECK(fig.bad == 0, "%u offset errors in the re-spread", fig.bad);
 }
 
+std::vector<unsigned> eight(unsigned nph);
+
+// =============================================================================
+// Phase-count commands lost in holdover
+// =============================================================================
+
+// Three changes on two modules (one at NPH = 8). The first command is armed
+// and its later frames are lost, so it applies in holdover at its sequence.
+// Every frame of the second is lost, so the active count of the first frame
+// back applies at the next boundary with CMD_LATE. The third is armed, then
+// frames are lost and the master's sequence jumps, so the jump drops it with
+// CMD_DROP and the jump frame's own command applies at its sequence.
+void cmd_holdover(Env& env) {
+  Scenario s;
+  Fleet fl(env, s);
+  fl.plan.n0 = 8;
+  unsigned lose_from = ~0u, lose_to = 0;
+  fl.plan.lost = [&](unsigned, unsigned j) { return j >= lose_from && j <= lose_to; };
+  fl.build([](unsigned nph) { return nph >= 8 ? std::vector<unsigned>{0} : eight(nph); });
+  CHECK(fl.lock(400), "modules do not lock");
+  if (report.errors) return;
+  fl.run_frames(2);
+
+  struct Case {
+    const char* what;
+    unsigned n_new, lead, lose_before, lose_after;
+    int apply_after;  // frames after S at which N changes
+    uint32_t events;
+  };
+  const Case cases[3] = {
+      {"armed, then lost", 5, 3, 2, 1, 0, 1u << kEvCmdApply},
+      {"never received", 7, 2, 2, 1, 3, (1u << kEvCmdApply) | (1u << kEvCmdLate)},
+      {"dropped on a jump", 3, 4, 3, ~0u, 0, (1u << kEvCmdApply) | (1u << kEvCmdDrop)},
+  };
+  unsigned holdover_seen = 0;
+  for (unsigned x = 0; x < 3; ++x) {
+    const Case& c = cases[x];
+    const unsigned frame_s = fl.next_frame() + c.lead + 2;
+    fl.plan.changes.push_back({frame_s, c.n_new, c.lead});
+    lose_from = frame_s - c.lose_before;
+    lose_to = c.lose_after == ~0u ? frame_s - 2 : frame_s + c.lose_after;
+    if (c.lose_after == ~0u) {
+      fl.plan.jump_from = frame_s - 1;
+      fl.plan.jump = 23;
+    }
+    const unsigned seq_s = (fl.master().seq0 + frame_s + (x == 2 ? fl.plan.jump : 0) + c.apply_after) & 0xFF;
+    fl.events = 0;
+    bool holdover = false;
+    for (unsigned f = 0; f < c.lead + 8; ++f) {
+      fl.run_frames(1);
+      holdover = holdover || (fl.mods[0]->status() & 7) == kHoldover || fl.dut(0).model->state() == kHoldover;
+    }
+    holdover_seen += holdover ? 1 : 0;
+    CHECK(holdover, "case %u (%s): the module never entered holdover", x + 1, c.what);
+    const uint32_t cmd_bits = (1u << kEvCmdApply) | (1u << kEvCmdLate) | (1u << kEvCmdDrop);
+    CHECK((fl.events & cmd_bits) == c.events, "case %u (%s): command events 0x%02x, expected 0x%02x", x + 1, c.what,
+          (fl.events & cmd_bits) >> 4, c.events >> 4);
+    for (size_t mi = 0; mi < fl.mods.size(); ++mi) {
+      int64_t k_a = -1;
+      CHECK(change_period(fl.dut(mi), seq_s, k_a), "case %u (%s): %s does not change N at sequence %u", x + 1,
+            c.what, fl.dut(mi).name.c_str(), seq_s);
+      const uint32_t st = fl.mods[mi]->status();
+      CHECK(((st >> 8) & 0x3F) == c.n_new, "case %u (%s): %s has N %u, expected %u", x + 1, c.what,
+            fl.dut(mi).name.c_str(), (st >> 8) & 0x3F, c.n_new);
+    }
+  }
+  report.figure("cmd_holdover_cases", holdover_seen, "cases in holdover");
+
+  // Every edge of the run against the model, and the widths against the command
+  PulseFigures pf;
+  unsigned bad_edges = 0, compared_all = 0;
+  for (size_t mi = 0; mi < fl.mods.size(); ++mi) {
+    Bench& b = *fl.mods[mi];
+    const int64_t from = (b.dut->model->lock_cycle() + 3 * 480) << b.dut->fine_w;
+    const int64_t to = b.fine_now() - (600 << b.dut->fine_w);
+    unsigned compared = 0;
+    bad_edges += b.check_pulses(from, to, &compared);
+    compared_all += compared;
+    check_widths(*b.dut, s.duty, from, to, pf);
+  }
+  report.figure("cmd_holdover_edges_compared", compared_all, "edges");
+  report.figure("cmd_holdover_worst_pulse_error", static_cast<double>(pf.worst), "fine steps");
+  CHECK(bad_edges == 0, "%u gate edges differ from the model", bad_edges);
+  CHECK(pf.bad == 0, "%u pulse width or count errors", pf.bad);
+}
+
 std::vector<unsigned> eight(unsigned nph) {
   std::vector<unsigned> b;
   for (unsigned g = 0; g < 8; g += nph) b.push_back(g);
@@ -522,6 +606,7 @@ void respread_2_16_15(Env& env) { respread(env, {2, {16, 15}, sixteen, false}, "
 Register r1("respread_8_3", respread_8_3);
 Register r2("respread_3_8", respread_3_8);
 Register r3("respread_2_16_15", respread_2_16_15);
+Register r4("cmd_holdover", cmd_holdover);
 
 }  // namespace
 

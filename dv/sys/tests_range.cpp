@@ -1,0 +1,114 @@
+// =============================================================================
+// tests_range.cpp : lock, tracking and holdover at 100 kHz and 2 MHz
+// =============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <vector>
+
+#include "../model/loop_model.h"
+#include "testbench.h"
+
+namespace vp {
+
+namespace {
+
+struct RangeCase {
+  const char* name;
+  double period_cycles;  // carrier period in master cycles
+  unsigned m;
+  double track_periods;  // tracked periods measured after lock
+};
+
+// =============================================================================
+// One module at a carrier frequency and frame length
+// =============================================================================
+
+// The reset gains serve every M, because the servo normalizes them by the
+// delay of each frame (Violet-PWM Interface Specification, section 6.2). M
+// takes the smallest and largest values of section 16 with the reset WIN.W
+// and LOCK_THRESH: M·T > 1,000 cycles and M·T <= 57,344 cycles.
+void range(Env& env, const RangeCase& rc) {
+  Scenario s;
+  s.period_cycles = rc.period_cycles;
+  s.m = rc.m;
+  s.dut_ppm = 100;
+  s.master_ppm = -100;
+  s.jitter_ps = 200;
+  Bench b(env, s);
+  b.create();
+  int64_t first_missing = -1;
+  b.hook([&](unsigned j, FramePlan& p) {
+    if (first_missing >= 0 && j >= first_missing && j < first_missing + 16) p.send = false;
+  });
+  b.start();
+  Dut& d = *b.dut;
+
+  // Nominal period, reciprocal and gains
+  const uint32_t p_nom = static_cast<uint32_t>(rc.period_cycles) << d.fine_w;
+  int recip_shift = 0;
+  while (std::ldexp(1.0, 18 + recip_shift + 1) / p_nom < 262143.0) ++recip_shift;
+  const uint32_t recip = static_cast<uint32_t>(std::lround(std::ldexp(1.0, 18 + recip_shift) / p_nom));
+  env.write(d, reg::kPNomFrac, 0);
+  env.write(d, reg::kPNomInt, p_nom);
+  env.write(d, reg::kRecip, (static_cast<uint32_t>(recip_shift) << 24) | recip);
+  report.figure("range_loop_delay_d", loop_delay(s.delay_ns / 2.0833, rc.period_cycles), "periods");
+
+  // Lock from cold within 200 periods. Lock takes the frame of the phase
+  // step, the frequency step and LOCK_COUNT updates, so at M = 238 it cannot
+  // come before about 1,400 periods, and LOCK_COUNT + 3 frames are allowed there.
+  b.enable();
+  const double limit = std::max(200.0, 7.0 * rc.m);
+  const double lock = b.wait_lock(2 * limit);
+  report.figure("range_lock_periods", lock, "periods");
+  report.figure("range_lock_limit", limit, "periods");
+  CHECK(lock > 0 && lock < limit, "lock after %.1f periods (limit %.0f)", lock, limit);
+  if (lock < 0) return;
+
+  // Tracking from lock, frame by frame against the model
+  const int64_t lock_fs = env.now_fs();
+  const unsigned frames = static_cast<unsigned>(std::ceil(rc.track_periods / rc.m));
+  b.run_frames(frames, true);
+  std::vector<double> ps;
+  const int64_t from = lock_fs + static_cast<int64_t>(2 * b.period_fs());
+  const int64_t to = lock_fs + static_cast<int64_t>(rc.track_periods * b.period_fs());
+  for (const auto& e : b.zero_errors(from, to)) ps.push_back(e.second / 1e3);
+  report.figure("range_track_periods", static_cast<double>(ps.size()), "periods");
+  report.figure("range_track_err_rms", rms(ps), "ps");
+  report.figure("range_track_err_peak", peak(ps), "ps");
+  CHECK(ps.size() + 3 >= rc.track_periods, "only %zu valleys measured of %.0f", ps.size(), rc.track_periods);
+  CHECK(rms(ps) < 250, "carrier-zero error %.1f ps RMS (limit 250)", rms(ps));
+  CHECK(peak(ps) < 1000, "carrier-zero error %.1f ps peak (limit 1000)", peak(ps));
+
+  // Holdover over 16 missed frames
+  first_missing = static_cast<int64_t>(b.link->next_frame) + 1;
+  const int64_t hold_from = static_cast<int64_t>(b.master->frame_zero_fs(first_missing));
+  b.run_frames(16);
+  const int64_t hold_to = static_cast<int64_t>(b.master->frame_zero_fs(first_missing + 16));
+  const uint32_t st = b.status();
+  b.run_frames(4);
+  const uint32_t st_after = b.status();
+  std::vector<double> held;
+  for (const auto& e : b.zero_errors(hold_from, hold_to)) held.push_back(e.second / 1e3);
+  report.figure("range_holdover_err_peak", peak(held), "ps");
+  CHECK(held.size() + 3 >= 16.0 * rc.m, "only %zu valleys in holdover", held.size());
+  CHECK(peak(held) < 1000, "error in holdover %.1f ps (limit 1000)", peak(held));
+  CHECK((st & 7) == kHoldover, "state %u during holdover", st & 7);
+  CHECK((st_after & 7) == kTrack, "state %u after frames return", st_after & 7);
+}
+
+// Tracking is measured over fewer than 4,000 periods at 100 kHz, so that each
+// test ends within five minutes: 500 periods at M = 1, 484 (44 frames) at M = 11
+void range_100k_m1(Env& env) { range(env, {"100k_m1", 4800, 1, 500}); }
+void range_100k_m11(Env& env) { range(env, {"100k_m11", 4800, 11, 484}); }
+void range_2m_m5(Env& env) { range(env, {"2m_m5", 240, 5, 4000}); }
+void range_2m_m238(Env& env) { range(env, {"2m_m238", 240, 238, 4046}); }
+
+Register r1("range_100k_m1", range_100k_m1);
+Register r2("range_100k_m11", range_100k_m11);
+Register r3("range_2m_m5", range_2m_m5);
+Register r4("range_2m_m238", range_2m_m238);
+
+}  // namespace
+
+}  // namespace vp
