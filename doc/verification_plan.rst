@@ -62,8 +62,8 @@ The unit testbenches and what each covers are listed below.
 3 System tests
 ==============
 
-The system tests run one module locked to a master model. They are listed
-below with the targets they measure.
+The system tests run one module locked to a master model, or a master and a
+chain of modules. They are listed below with the targets they measure.
 
 .. table:: System tests
 
@@ -95,6 +95,37 @@ below with the targets they measure.
    reset_mid         reset alone in mid-traffic, gate outputs in reset (S1), an APB
                      access and a duty beat in the first cycle after reset
    rx_on_time        receiver enabled under 15 % of the time at 1 MHz, M = 16
+   track_from_lock   carrier-zero error over the first 4,000 periods after lock,
+                     seeds 1 to 5: under 250 ps RMS and 1 ns peak
+   range_100k_m1,    one module at the smallest and largest M that section 16 allows
+   range_100k_m11,   with the reset WIN.W, reset gains: lock under 200 periods
+   range_2m_m5,      (LOCK_COUNT + 3 frames at M = 238), tracking under 250 ps RMS
+   range_2m_m238     and 1 ns peak, 16 missed frames in holdover under 1 ns.
+                     Tracking is measured over 500 periods at M = 1 and 484 at
+                     M = 11 (100 kHz), and 4,000 at 2 MHz
+   long_chain_seq    frame reported 0.5 µs after the next boundary: lock, STATUS.SEQ
+                     against the master, a phase-count command applied at its
+                     boundary
+   corr_invalid      frames without CORR_VALID before lock, in holdover and to LOS
+   chain_2           two modules: hop calibration within 12 correction units,
+                     module 2 locks and stays under 1 ns peak
+   cal_sweep         hop delay at eight points across one coarse step, with and
+                     without 200 ps RMS jitter: HOP_DELAY equal to section 12.4
+                     from the harness timestamps and within its bound, every
+                     turnaround (12.5) and forwarded correction (12.1) recomputed,
+                     constant residence, no request while a SYNC frame is in
+                     progress; also at NPH = 1, FINE_W = 4 and NPH = 8, FINE_W = 6
+   chain_4_m8,       master and four modules from cold, crystals alternating at
+   chain_4_m16       ±100 ppm, 200 ps RMS jitter, seeds 1 to 3: whole chain locked
+                     under 200 periods, lock against the model, every module under
+                     250 ps RMS and 1 ns peak over 4,000 periods from its own lock,
+                     every hop checked as in cal_sweep, up_rx_en_o under 15 % after
+                     calibration at M = 16, with up_rx_en_o and dn_rx_en_o reported
+                     during and after calibration; chain_4 is chain_4_m16 at seed 1
+   chain_8           eight modules, 32 active phases (PHASE_CFG.BASE = 4·i): every
+                     module locks, STATUS.SEQ equals the master's sequence in three
+                     frames, every valley within 1 ns of g·T/32 over 48 periods,
+                     32 distinct phases in order in every period
    ================  ================================================================
 
 4 Targets
