@@ -28,6 +28,10 @@ module vp_forwarder
     output logic  cal_launch_o,
     output time_t cal_t1_o,
 
+    // Master-time conversion
+    output mt_req_t mt_req_o,
+    input  mt_rsp_t mt_rsp_i,
+
     // Downstream line
     output logic dn_tx_o
 );
@@ -36,24 +40,19 @@ module vp_forwarder
   // Widths and constants
   // ===========================================================================
 
-  localparam int unsigned FREQ_W = 18;
-  localparam int unsigned FREQ_SHIFT = 28;
   // A frame waits at most for one calibration request, so its residence stays
   // under 1,400 cycles, far below 2^RES_W fine steps at every FINE_W
-  localparam int unsigned RES_W = 18;
-  localparam int unsigned ACC_W = FREQ_W + 1;
-  localparam int unsigned PROD_W = ACC_W + RES_W;
-  localparam int unsigned STEP_W = $clog2(RES_W);
-  localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(RES_W - 1);
-  localparam int unsigned MASTER_W = RES_W + 2;
+  localparam int unsigned RES_W = MT_SHORT_W;
   localparam int unsigned CORR_SHIFT = CORR_FRAC - FINE_W;
-  localparam int unsigned RES_CORR_W = MASTER_W + CORR_SHIFT;
   localparam int unsigned BASE_W = CORR_W + 1;
-  localparam int unsigned TOTAL_W = CORR_W + 3;
+  localparam int unsigned TOTAL_W = MT_RESULT_W + 1;
 
-  // Cycles from the cycle that computes the residence to the launch
+  // Cycles from the cycle that takes the residence to the launch
   localparam int unsigned LAUNCH_LEAD = RES_W + 4;
   localparam time_t LEAD_TIME = time_t'(LAUNCH_LEAD) << FINE_W;
+
+  // The timestamp is taken at the centre of its fine step
+  localparam mt_result_t HALF_STEP = -(mt_result_t'(1) <<< (CORR_SHIFT - 1));
 
   localparam logic signed [TOTAL_W-1:0] CORR_MAX = TOTAL_W'({CORR_W{1'b1}});
 
@@ -66,46 +65,43 @@ module vp_forwarder
     FWD_WAIT   = 3'd1,
     FWD_MUL    = 3'd2,
     FWD_MASTER = 3'd3,
-    FWD_SUM    = 3'd4,
-    FWD_SEND   = 3'd5
+    FWD_SEND   = 3'd4
   } fwd_state_e;
 
   typedef struct packed {
-    fwd_state_e                   state;
-    frame_t                       frame;
-    time_t                        ts_lead;
-    logic [STEP_W-1:0]            step;
-    logic [BASE_W-1:0]            base;
-    logic signed [RES_CORR_W-1:0] res_corr;
-    corr_t                        corr;
-    logic                         req_pend;
-    logic                         req_sync;
-    seq_t                         req_tag;
-    logic                         req_fly;
+    fwd_state_e        state;
+    frame_t            frame;
+    time_t             ts_lead;
+    logic [BASE_W-1:0] base;
+    corr_t             corr;
+    logic              req_pend;
+    logic              req_sync;
+    seq_t              req_tag;
+    logic              req_fly;
   } fwd_t;
 
   // ===========================================================================
   // Signals
   // ===========================================================================
 
-  fwd_t                       fwd_d;
-  fwd_t                       fwd_q;
-  logic                       gate_en;
-  logic                       clk_gated;
+  fwd_t                      fwd_d;
+  fwd_t                      fwd_q;
+  logic                      gate_en;
+  logic                      clk_gated;
 
-  logic                       sync_take;
-  logic                       req_send;
-  time_t                      res_full;
+  logic                      sync_take;
+  logic                      req_send;
+  time_t                     res_full;
 
-  logic signed [   ACC_W-1:0] acc_next;
-  logic signed [MASTER_W-1:0] res_master;
-  logic signed [ TOTAL_W-1:0] total;
+  logic                      operand_load;
+  corr_t                     hop_q;
+  logic signed [TOTAL_W-1:0] total;
 
-  logic                       tx_send;
-  frame_t                     tx_frame;
-  logic                       tx_ready;
-  logic                       tx_launch;
-  coarse_t                    tx_launch_coarse;
+  logic                      tx_send;
+  frame_t                    tx_frame;
+  logic                      tx_ready;
+  logic                      tx_launch;
+  coarse_t                   tx_launch_coarse;
 
   // ===========================================================================
   // Frame selection
@@ -125,33 +121,28 @@ module vp_forwarder
   // Launch time of the forwarded edge minus the received timestamp
   assign res_full = {coarse_i, {FINE_W{1'b0}}} - fwd_q.ts_lead;
 
-  // Operands in data flops without reset, loaded once the launch cycle is fixed
-  logic        [ RES_W-1:0] res_q;
-  logic signed [FREQ_W-1:0] freq_q;
-  corr_t                    hop_q;
-  logic        [PROD_W-1:0] prod_q;
-  logic                     operand_load;
+  // The conversion starts once the transmitter is free, which fixes the launch
+  // cycle. The forwarder is the unit's first port, so it never waits.
+  always_comb begin
+    mt_req_o = '0;
+    mt_req_o.req    = ((fwd_q.state == FWD_WAIT) && tx_ready) ||
+        (fwd_q.state inside {FWD_MUL, FWD_MASTER});
+    mt_req_o.x = MT_LONG_W'(res_full[RES_W-1:0]);
+    mt_req_o.y = freq_est_i;
+    mt_req_o.offset = HALF_STEP;
+  end
 
-  assign operand_load = (fwd_q.state == FWD_WAIT) && tx_ready;
+  assign operand_load = (fwd_q.state == FWD_WAIT) && tx_ready && mt_rsp_i.grant;
 
-  // Shift-add step, low bit of the residence first
-  assign acc_next = $signed(prod_q[PROD_W-1-:ACC_W]) + (prod_q[0] ? ACC_W'(freq_q) : ACC_W'(0));
-
+  // Hop delay in a data flop without reset, taken with y
   always_ff @(posedge clk_gated) begin
     if (operand_load) begin
-      res_q  <= res_full[RES_W-1:0];
-      freq_q <= freq_est_i;
-      hop_q  <= hop_delay_i;
-      prod_q <= PROD_W'(res_full[RES_W-1:0]);
-    end else if (fwd_q.state == FWD_MUL) begin
-      prod_q <= {acc_next[ACC_W-1], acc_next, prod_q[RES_W-1:1]};
+      hop_q <= hop_delay_i;
     end
   end
 
-  assign res_master = $signed({2'b00, res_q}) - MASTER_W'($signed(prod_q) >>> FREQ_SHIFT);
-
   // Forwarded correction, clamped to the field
-  assign total = $signed({2'b00, fwd_q.base}) + TOTAL_W'($signed(fwd_q.res_corr));
+  assign total = TOTAL_W'($signed({2'b00, fwd_q.base})) + TOTAL_W'(mt_rsp_i.result);
 
   // ===========================================================================
   // Sequencer
@@ -172,33 +163,27 @@ module vp_forwarder
       // The transmitter stays free once seen free, so the launch is
       // LAUNCH_LEAD cycles ahead
       FWD_WAIT: begin
-        if (tx_ready) begin
+        if (operand_load) begin
           fwd_d.state = FWD_MUL;
-          fwd_d.step  = '0;
         end
       end
 
       FWD_MUL: begin
-        fwd_d.step = fwd_q.step + 1'b1;
-        if (fwd_q.step == STEP_LAST) begin
-          fwd_d.state = FWD_MASTER;
-        end
+        fwd_d.state = FWD_MASTER;
+        fwd_d.base  = BASE_W'(fwd_q.frame.corr) + BASE_W'(hop_q);
       end
 
+      // Residence in master time, ready LAUNCH_LEAD - 2 cycles after the load
       FWD_MASTER: begin
-        fwd_d.state    = FWD_SUM;
-        fwd_d.base     = BASE_W'(fwd_q.frame.corr) + BASE_W'(hop_q);
-        fwd_d.res_corr = RES_CORR_W'(res_master) <<< CORR_SHIFT;
-      end
-
-      FWD_SUM: begin
-        fwd_d.state = FWD_SEND;
-        if (total < 0) begin
-          fwd_d.corr = '0;
-        end else if (total > CORR_MAX) begin
-          fwd_d.corr = '1;
-        end else begin
-          fwd_d.corr = total[CORR_W-1:0];
+        if (mt_rsp_i.done) begin
+          fwd_d.state = FWD_SEND;
+          if (total < 0) begin
+            fwd_d.corr = '0;
+          end else if (total > CORR_MAX) begin
+            fwd_d.corr = '1;
+          end else begin
+            fwd_d.corr = total[CORR_W-1:0];
+          end
         end
       end
 
@@ -231,7 +216,7 @@ module vp_forwarder
   // Clock gate
   // ===========================================================================
 
-  localparam int unsigned GATED_FLOPS = $bits(fwd_t) + RES_W + FREQ_W + CORR_W + PROD_W;
+  localparam int unsigned GATED_FLOPS = $bits(fwd_t) + CORR_W;
 
   assign gate_en = sync_take || (fwd_q.state != FWD_IDLE) || req_send || fwd_q.req_fly || cal_req_i;
 
@@ -296,24 +281,28 @@ module vp_forwarder
   logic  sync_fly_q;
   logic  res_fits;
   logic  sync_valid;
-  logic  product_exact;
+  time_t res_q;
   time_t launch_time;
 
-  assign state_legal = fwd_q.state inside {FWD_IDLE, FWD_WAIT, FWD_MUL, FWD_MASTER, FWD_SUM,
-      FWD_SEND};
+  assign state_legal = fwd_q.state inside {FWD_IDLE, FWD_WAIT, FWD_MUL, FWD_MASTER, FWD_SEND};
   assign res_fits = (res_full[TIME_W-1:RES_W] == '0);
   assign sync_valid = rx_done_i && rx_result_i.crc_ok && rx_result_i.code_ok &&
       rx_result_i.ts_ok && (rx_result_i.frame.ftype == FT_SYNC);
-  assign product_exact = ($signed(prod_q) == PROD_W'($signed({1'b0, res_q}) * freq_q));
   assign launch_time = {tx_launch_coarse, {FINE_W{1'b0}}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_fly_q <= 1'b0;
-    end else if (fwd_q.state == FWD_SEND) begin
-      sync_fly_q <= 1'b1;
-    end else if (tx_launch) begin
-      sync_fly_q <= 1'b0;
+      res_q      <= '0;
+    end else begin
+      if (fwd_q.state == FWD_SEND) begin
+        sync_fly_q <= 1'b1;
+      end else if (tx_launch) begin
+        sync_fly_q <= 1'b0;
+      end
+      if (operand_load) begin
+        res_q <= res_full;
+      end
     end
   end
 `endif
@@ -323,15 +312,15 @@ module vp_forwarder
   `VP_ASSERT(CalT1Known_A, cal_launch_o |-> !$isunknown(cal_t1_o), clk_i, rst_ni)
   `VP_ASSERT(StateLegal_A, state_legal, clk_i, rst_ni)
   `VP_ASSERT(SendWhenReady_A, tx_send |-> tx_ready, clk_i, rst_ni)
-  `VP_ASSERT(ReadyHeld_A,
-             (fwd_q.state inside {FWD_MUL, FWD_MASTER, FWD_SUM, FWD_SEND}) |-> tx_ready, clk_i,
+  `VP_ASSERT(ReadyHeld_A, (fwd_q.state inside {FWD_MUL, FWD_MASTER, FWD_SEND}) |-> tx_ready, clk_i,
              rst_ni)
   `VP_ASSERT(ResidenceFits_A, operand_load |-> res_fits, clk_i, rst_ni)
-  `VP_ASSERT(ProductExact_A, (fwd_q.state == FWD_MASTER) |-> product_exact, clk_i, rst_ni)
-  `VP_ASSERT(
-      SyncLaunchTime_A,
-      tx_launch && sync_fly_q |-> (launch_time - fwd_q.ts_lead == time_t'(res_q) + LEAD_TIME),
-      clk_i, rst_ni)
+  `VP_ASSERT(ConversionFirst_A, (fwd_q.state == FWD_WAIT) && tx_ready |-> mt_rsp_i.grant, clk_i,
+             rst_ni)
+  `VP_ASSERT(ConversionInTime_A, (fwd_q.state == FWD_SEND) |-> $past(mt_rsp_i.done), clk_i, rst_ni)
+  `VP_ASSERT(SyncLaunchTime_A,
+             tx_launch && sync_fly_q |-> (launch_time - fwd_q.ts_lead == res_q + LEAD_TIME), clk_i,
+             rst_ni)
   `VP_ASSERT(OneRequest_A, cal_req_i |-> !fwd_q.req_pend && !fwd_q.req_fly, clk_i, rst_ni)
   `VP_ASSERT(RequestAfterSync_A, req_send |-> !sync_take && (fwd_q.state == FWD_IDLE), clk_i,
              rst_ni)
@@ -341,7 +330,8 @@ module vp_forwarder
   `VP_COVER(SyncFlagged_C, (fwd_q.state == FWD_SEND) && fwd_q.req_pend, clk_i, rst_ni)
   `VP_COVER(SyncWaitsForTx_C, (fwd_q.state == FWD_WAIT) && !tx_ready, clk_i, rst_ni)
   `VP_COVER(SyncDropped_C, sync_valid && (fwd_q.state != FWD_IDLE), clk_i, rst_ni)
-  `VP_COVER(CorrClamped_C, (fwd_q.state == FWD_SUM) && (total > CORR_MAX), clk_i, rst_ni)
+  `VP_COVER(CorrClamped_C, (fwd_q.state == FWD_MASTER) && mt_rsp_i.done && (total > CORR_MAX),
+            clk_i, rst_ni)
   `VP_COVER(RequestSent_C, cal_launch_o, clk_i, rst_ni)
 
 endmodule

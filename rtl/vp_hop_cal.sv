@@ -37,6 +37,12 @@ module vp_hop_cal
     output corr_t hop_delay_o,
     output logic  cal_valid_o,
 
+    // Master-time conversion, responder and requester ports
+    output mt_req_t rsp_mt_req_o,
+    input  mt_rsp_t rsp_mt_rsp_i,
+    output mt_req_t req_mt_req_o,
+    input  mt_rsp_t req_mt_rsp_i,
+
     // Registers
     output logic    cal_busy_o,
     output logic    cal_done_o,
@@ -47,8 +53,7 @@ module vp_hop_cal
   // Widths and constants
   // ===========================================================================
 
-  localparam int unsigned FREQ_W = 18;
-  localparam int unsigned FREQ_SHIFT = 28;
+  localparam int unsigned FREQ_W = MT_FREQ_W;
   localparam int unsigned CORR_SHIFT = CORR_FRAC - FINE_W;
   localparam int unsigned LOG2_W = 3;
   localparam int unsigned RETRY_W = 4;
@@ -60,27 +65,19 @@ module vp_hop_cal
   localparam int unsigned RTT_W = TIMEOUT_W + FINE_W;
   localparam int unsigned SUM_RTT_W = RTT_W + MAX_LOG2;
   localparam int unsigned SUM_TURN_W = CORR_W + MAX_LOG2;
-
-  // Serial product of the round-trip sum and y
-  localparam int unsigned ACC_W = FREQ_W + 1;
-  localparam int unsigned PROD_W = ACC_W + SUM_RTT_W;
-  localparam int unsigned STEP_W = $clog2(SUM_RTT_W + 1);
-  localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(SUM_RTT_W - 1);
-  localparam int unsigned MASTER_W = SUM_RTT_W + 1;
-  localparam int unsigned DIFF_W = 32;
+  localparam int unsigned DIFF_W = MT_RESULT_W;
 
   // Responder turnaround
-  localparam int unsigned TURN_W = 18;
-  localparam int unsigned TURN_PROD_W = ACC_W + TURN_W;
-  localparam int unsigned TURN_STEP_W = $clog2(TURN_W);
-  localparam logic [TURN_STEP_W-1:0] TURN_STEP_LAST = TURN_STEP_W'(TURN_W - 1);
-  localparam int unsigned TURN_MASTER_W = TURN_W + 2;
-  localparam int unsigned TURN_CORR_W = CORR_W + 2;
+  localparam int unsigned TURN_W = MT_SHORT_W;
   localparam int unsigned HOLD_W = $clog2(CAL_HOLD_CYCLES + 1);
 
-  // Cycles from the cycle that computes the turnaround to the launch
+  // Cycles from the cycle that takes the turnaround to the launch
   localparam int unsigned LAUNCH_LEAD = TURN_W + 3;
   localparam time_t LEAD_TIME = time_t'(LAUNCH_LEAD) << FINE_W;
+
+  // Timestamps are taken at the centre of their fine step, half a step of
+  // which is one unit at FINE_W = 6
+  localparam mt_result_t HALF_STEP = mt_result_t'(1) <<< (CORR_SHIFT - 1);
 
   // ===========================================================================
   // Types
@@ -95,18 +92,15 @@ module vp_hop_cal
     CAL_TAKE   = 4'd5,
     CAL_LOAD   = 4'd6,
     CAL_MUL    = 4'd7,
-    CAL_MASTER = 4'd8,
-    CAL_DIFF   = 4'd9,
-    CAL_FINISH = 4'd10
+    CAL_ROUND  = 4'd8,
+    CAL_FINISH = 4'd9
   } cal_state_e;
 
-  typedef enum logic [2:0] {
-    RSP_IDLE   = 3'd0,
-    RSP_WAIT   = 3'd1,
-    RSP_MUL    = 3'd2,
-    RSP_MASTER = 3'd3,
-    RSP_SEND   = 3'd4,
-    RSP_SENT   = 3'd5
+  typedef enum logic [1:0] {
+    RSP_IDLE = 2'd0,
+    RSP_WAIT = 2'd1,
+    RSP_MUL  = 2'd2,
+    RSP_SENT = 2'd3
   } rsp_state_e;
 
   typedef struct packed {
@@ -122,7 +116,6 @@ module vp_hop_cal
     logic [RETRY_W-1:0]   retries;
     logic [TIMEOUT_W-1:0] timer;
     logic                 rtt_ok;
-    logic [STEP_W-1:0]    step;
     logic                 have_good;
     logic                 ended;
     corr_t                hop_good;
@@ -131,12 +124,10 @@ module vp_hop_cal
   } req_t;
 
   typedef struct packed {
-    rsp_state_e             state;
-    seq_t                   tag;
-    time_t                  ts_lead;
-    logic [TURN_STEP_W-1:0] step;
-    corr_t                  corr;
-    logic [HOLD_W-1:0]      hold;
+    rsp_state_e        state;
+    seq_t              tag;
+    time_t             ts_lead;
+    logic [HOLD_W-1:0] hold;
   } rsp_t;
 
   // ===========================================================================
@@ -157,8 +148,7 @@ module vp_hop_cal
   logic                         exch_fail;
   logic        [    EXCH_W-1:0] exch_last;
   logic                         sum_take;
-  logic signed [     ACC_W-1:0] acc_next;
-  logic signed [    DIFF_W-1:0] rtt_corr;
+  mt_result_t                   round_half;
   logic signed [    DIFF_W-1:0] hop_shifted;
 
   // Exchange and run data, in flops without reset that each run loads first
@@ -169,8 +159,6 @@ module vp_hop_cal
   logic        [ SUM_RTT_W-1:0] sum_rtt_q;
   logic        [SUM_TURN_W-1:0] sum_turn_q;
   logic signed [    FREQ_W-1:0] freq_q;
-  logic        [    PROD_W-1:0] prod_q;
-  logic signed [  MASTER_W-1:0] rtt_master_q;
   logic signed [    DIFF_W-1:0] diff_q;
 
   assign start = (req_q.state == CAL_IDLE) &&
@@ -191,11 +179,17 @@ module vp_hop_cal
   assign exch_last = EXCH_W'((1 << req_q.log2) - 1);
   assign sum_take = (req_q.state == CAL_TAKE) && req_q.rtt_ok;
 
-  // Shift-add step, low bit of the multiplier first
-  assign acc_next = $signed(prod_q[PROD_W-1-:ACC_W]) + (prod_q[0] ? ACC_W'(freq_q) : ACC_W'(0));
+  // Round-trip sum in master time, with half a step per exchange for t4
+  always_comb begin
+    req_mt_req_o        = '0;
+    req_mt_req_o.req    = (req_q.state == CAL_MUL);
+    req_mt_req_o.x      = MT_LONG_W'(sum_rtt_q);
+    req_mt_req_o.y      = freq_q;
+    req_mt_req_o.offset = HALF_STEP <<< req_q.log2;
+  end
 
-  // Hop delay in correction units
-  assign rtt_corr = DIFF_W'(rtt_master_q) <<< CORR_SHIFT;
+  // Half of the divisor, so that the hop delay is rounded to the nearest unit
+  assign round_half  = mt_result_t'(1) <<< req_q.log2;
   assign hop_shifted = diff_q >>> ({1'b0, req_q.log2} + 1'b1);
 
   always_ff @(posedge req_clk) begin
@@ -217,20 +211,13 @@ module vp_hop_cal
       sum_turn_q <= sum_turn_q + SUM_TURN_W'(resp_turn_q);
     end
     if (req_q.state == CAL_LOAD) begin
-      freq_q       <= freq_est_i;
-      prod_q       <= PROD_W'(sum_rtt_q);
-      rtt_master_q <= MASTER_W'(sum_rtt_q);
-      diff_q       <= DIFF_W'(sum_turn_q);
-    end else if (req_q.state == CAL_MUL) begin
-      prod_q <= {acc_next[ACC_W-1], acc_next, prod_q[SUM_RTT_W-1:1]};
+      freq_q <= freq_est_i;
     end
-    // Each subtraction takes its minuend from its own register, so no adder is
-    // shared with the accumulators
-    if (req_q.state == CAL_MASTER) begin
-      rtt_master_q <= rtt_master_q - MASTER_W'($signed(prod_q) >>> FREQ_SHIFT);
+    if ((req_q.state == CAL_MUL) && req_mt_rsp_i.done) begin
+      diff_q <= req_mt_rsp_i.result - DIFF_W'(sum_turn_q);
     end
-    if (req_q.state == CAL_DIFF) begin
-      diff_q <= rtt_corr - diff_q;
+    if (req_q.state == CAL_ROUND) begin
+      diff_q <= diff_q + round_half;
     end
   end
 
@@ -293,21 +280,16 @@ module vp_hop_cal
 
       CAL_LOAD: begin
         req_d.state = CAL_MUL;
-        req_d.step  = '0;
       end
 
+      // The conversion may wait for the forwarder and the responder
       CAL_MUL: begin
-        req_d.step = req_q.step + 1'b1;
-        if (req_q.step == STEP_LAST) begin
-          req_d.state = CAL_MASTER;
+        if (req_mt_rsp_i.done) begin
+          req_d.state = CAL_ROUND;
         end
       end
 
-      CAL_MASTER: begin
-        req_d.state = CAL_DIFF;
-      end
-
-      CAL_DIFF: begin
+      CAL_ROUND: begin
         req_d.state = CAL_FINISH;
       end
 
@@ -350,7 +332,7 @@ module vp_hop_cal
   end
 
   localparam int unsigned REQ_DATA_FLOPS = 2 * TIME_W + RTT_W + CORR_W + SUM_RTT_W + SUM_TURN_W + FREQ_W +
-      PROD_W + MASTER_W + DIFF_W;
+      DIFF_W;
 
   assign req_gate_en = start || (freq_settled_i && !req_q.auto_done) ||
       !(req_q.state inside {CAL_IDLE, CAL_LAUNCH}) || cal_launch_i || req_q.ev_done ||
@@ -396,22 +378,22 @@ module vp_hop_cal
   // Responder
   // ===========================================================================
 
-  rsp_t                            rsp_d;
-  rsp_t                            rsp_q;
-  logic                            rsp_gate_en;
-  logic                            rsp_clk;
+  rsp_t       rsp_d;
+  rsp_t       rsp_q;
+  logic       rsp_gate_en;
+  logic       rsp_clk;
 
-  logic                            rsp_take;
-  time_t                           turn_full;
-  logic signed [        ACC_W-1:0] turn_acc_next;
-  logic signed [TURN_MASTER_W-1:0] turn_master;
-  logic signed [  TURN_CORR_W-1:0] turn_corr;
+  logic       rsp_take;
+  time_t      turn_full;
+  logic       operand_load;
+  mt_result_t turn_corr;
+  corr_t      turn_clamped;
 
-  logic                            tx_send;
-  frame_t                          tx_frame;
-  logic                            tx_ready;
-  logic                            tx_launch;
-  coarse_t                         tx_launch_coarse;
+  logic       tx_send;
+  frame_t     tx_frame;
+  logic       tx_ready;
+  logic       tx_launch;
+  coarse_t    tx_launch_coarse;
 
   // A request that meets a response still in progress is not answered
   assign rsp_take = up_done_i && up_result_i.crc_ok && up_result_i.code_ok &&
@@ -420,35 +402,30 @@ module vp_hop_cal
   // Launch time of the response minus the request timestamp
   assign turn_full = {coarse_i, {FINE_W{1'b0}}} - rsp_q.ts_lead;
 
-  // Operands in data flops without reset, loaded once the launch cycle is fixed
-  logic        [     TURN_W-1:0] turn_q;
-  logic signed [     FREQ_W-1:0] turn_freq_q;
-  logic        [TURN_PROD_W-1:0] turn_prod_q;
-  logic                          operand_load;
-
-  assign operand_load = (rsp_q.state == RSP_WAIT) && tx_ready;
-
-  // Shift-add step, low bit of the turnaround first
-  assign turn_acc_next = $signed(
-      turn_prod_q[TURN_PROD_W-1-:ACC_W]
-  ) + (turn_prod_q[0] ? ACC_W'(turn_freq_q) : ACC_W'(0));
-
-  always_ff @(posedge rsp_clk) begin
-    if (operand_load) begin
-      turn_q      <= turn_full[TURN_W-1:0];
-      turn_freq_q <= freq_est_i;
-      turn_prod_q <= TURN_PROD_W'(turn_full[TURN_W-1:0]);
-    end else if (rsp_q.state == RSP_MUL) begin
-      turn_prod_q <= {turn_acc_next[ACC_W-1], turn_acc_next, turn_prod_q[TURN_W-1:1]};
-    end
+  // Turnaround in master time, from the centre of the request's fine step. The
+  // conversion starts once the transmitter is free, which fixes the launch
+  // cycle.
+  always_comb begin
+    rsp_mt_req_o        = '0;
+    rsp_mt_req_o.req    = ((rsp_q.state == RSP_WAIT) && tx_ready) || (rsp_q.state == RSP_MUL);
+    rsp_mt_req_o.x      = MT_LONG_W'(turn_full[TURN_W-1:0]);
+    rsp_mt_req_o.y      = freq_est_i;
+    rsp_mt_req_o.offset = -HALF_STEP;
   end
 
-  assign turn_master = $signed(
-      {2'b00, turn_q}
-  ) - TURN_MASTER_W'($signed(
-      turn_prod_q
-  ) >>> FREQ_SHIFT);
-  assign turn_corr = TURN_CORR_W'(turn_master) <<< CORR_SHIFT;
+  assign operand_load = (rsp_q.state == RSP_WAIT) && tx_ready && rsp_mt_rsp_i.grant;
+
+  // Field clamp in the cycle the response is sent
+  assign turn_corr = rsp_mt_rsp_i.result;
+  always_comb begin
+    if (turn_corr < 0) begin
+      turn_clamped = '0;
+    end else if (turn_corr[MT_RESULT_W-1:CORR_W] != '0) begin
+      turn_clamped = '1;
+    end else begin
+      turn_clamped = turn_corr[CORR_W-1:0];
+    end
+  end
 
   always_comb begin
     rsp_d = rsp_q;
@@ -469,32 +446,16 @@ module vp_hop_cal
       // The transmitter stays free once seen free, so the launch is
       // LAUNCH_LEAD cycles ahead
       RSP_WAIT: begin
-        if (tx_ready) begin
+        if (operand_load) begin
           rsp_d.state = RSP_MUL;
-          rsp_d.step  = '0;
         end
       end
 
+      // Sent in the cycle the turnaround is ready
       RSP_MUL: begin
-        rsp_d.step = rsp_q.step + 1'b1;
-        if (rsp_q.step == TURN_STEP_LAST) begin
-          rsp_d.state = RSP_MASTER;
+        if (rsp_mt_rsp_i.done) begin
+          rsp_d.state = RSP_SENT;
         end
-      end
-
-      RSP_MASTER: begin
-        rsp_d.state = RSP_SEND;
-        if (turn_corr < 0) begin
-          rsp_d.corr = '0;
-        end else if (turn_corr[TURN_CORR_W-1:CORR_W] != '0) begin
-          rsp_d.corr = '1;
-        end else begin
-          rsp_d.corr = turn_corr[CORR_W-1:0];
-        end
-      end
-
-      RSP_SEND: begin
-        rsp_d.state = RSP_SENT;
       end
 
       // The hold runs from the end of the response's gap
@@ -514,7 +475,7 @@ module vp_hop_cal
   assign rsp_gate_en = rsp_take || (rsp_q.state != RSP_IDLE) || (rsp_q.hold != '0);
 
   vp_clock_gate #(
-      .FLOPS($bits(rsp_t) + TURN_W + FREQ_W + TURN_PROD_W)
+      .FLOPS($bits(rsp_t))
   ) u_rsp_gate (
       .clk_i    (clk_i),
       .en_i     (rsp_gate_en),
@@ -538,10 +499,10 @@ module vp_hop_cal
     tx_frame       = '0;
     tx_frame.ftype = FT_CAL_RESP;
     tx_frame.seq   = rsp_q.tag;
-    tx_frame.corr  = rsp_q.corr;
+    tx_frame.corr  = turn_clamped;
   end
 
-  assign tx_send   = (rsp_q.state == RSP_SEND);
+  assign tx_send   = (rsp_q.state == RSP_MUL) && rsp_mt_rsp_i.done;
   assign rx_hold_o = (rsp_q.state != RSP_IDLE) || (rsp_q.hold != '0);
 
   vp_link_tx u_up_tx (
@@ -561,6 +522,7 @@ module vp_hop_cal
   logic unused_inputs;
 
   assign unused_inputs = ^{
+    req_mt_rsp_i.grant,
     cfg_i.en,
     cfg_i.gate_en,
     cfg_i.p_nom,
@@ -590,22 +552,24 @@ module vp_hop_cal
 
 `ifndef VP_NO_SVA
   logic  cal_state_legal;
-  logic  rsp_state_legal;
   logic  exch_open;
   logic  turn_fits;
-  logic  turn_exact;
-  logic  sum_exact;
   logic  req_seen;
+  time_t turn_q;
   time_t launch_time;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+    end else if (operand_load) begin
+      turn_q <= turn_full;
+    end
+  end
+
   assign cal_state_legal = req_q.state inside {CAL_IDLE, CAL_ISSUE, CAL_LAUNCH, CAL_WAIT,
-      CAL_RTT, CAL_TAKE, CAL_LOAD, CAL_MUL, CAL_MASTER, CAL_DIFF, CAL_FINISH};
-  assign rsp_state_legal = rsp_q.state inside {RSP_IDLE, RSP_WAIT, RSP_MUL, RSP_MASTER, RSP_SEND,
-      RSP_SENT};
+      CAL_RTT, CAL_TAKE, CAL_LOAD, CAL_MUL, CAL_ROUND, CAL_FINISH};
   assign exch_open = req_q.state inside {CAL_ISSUE, CAL_LAUNCH, CAL_WAIT, CAL_RTT, CAL_TAKE};
   assign turn_fits = (turn_full[TIME_W-1:TURN_W] == '0);
-  assign turn_exact = ($signed(turn_prod_q) == TURN_PROD_W'($signed({1'b0, turn_q}) * turn_freq_q));
-  assign sum_exact = ($signed(prod_q) == PROD_W'($signed({1'b0, sum_rtt_q}) * freq_q));
   assign req_seen = up_done_i && up_result_i.crc_ok && (up_result_i.frame.ftype == FT_CAL_REQ);
   assign launch_time = {tx_launch_coarse, {FINE_W{1'b0}}};
 `endif
@@ -618,25 +582,24 @@ module vp_hop_cal
   `VP_ASSERT_KNOWN(StatusKnown_A, {cal_busy_o, cal_done_o, cal_valid_o}, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(EventsKnown_A, events_o, clk_i, rst_ni)
   `VP_ASSERT(CalStateLegal_A, cal_state_legal, clk_i, rst_ni)
-  `VP_ASSERT(RspStateLegal_A, rsp_state_legal, clk_i, rst_ni)
   `VP_ASSERT(BusyMatchesState_A, cal_busy_o == (req_q.state != CAL_IDLE), clk_i, rst_ni)
   `VP_ASSERT(RequestPulse_A, cal_req_o |=> !cal_req_o, clk_i, rst_ni)
   `VP_ASSERT(LaunchAwaited_A, cal_launch_i |-> req_q.state == CAL_LAUNCH, clk_i, rst_ni)
   `VP_ASSERT(OneOutcome_A, !(req_q.ev_done && req_q.ev_fail), clk_i, rst_ni)
   `VP_ASSERT(RetryBound_A, req_q.busy |-> req_q.retries <= req_q.retry_max, clk_i, rst_ni)
   `VP_ASSERT(ExchangeBound_A, exch_open |-> req_q.exch <= exch_last, clk_i, rst_ni)
-  `VP_ASSERT(SumProductExact_A, (req_q.state == CAL_MASTER) |-> sum_exact, clk_i, rst_ni)
+  `VP_ASSERT(SumHeld_A, (req_q.state == CAL_MUL) && $past(req_q.state == CAL_MUL) |-> $stable
+                        (sum_rtt_q) && $stable(freq_q), clk_i, rst_ni)
   `VP_ASSERT(DoneKeepsGood_A, cal_done_o |=> cal_done_o, clk_i, rst_ni)
   `VP_ASSERT(EndedHolds_A, cal_valid_o |=> cal_valid_o, clk_i, rst_ni)
   `VP_ASSERT(StartIgnoredWhileBusy_A, cal_busy_o && cfg_i.cal_start |=> cal_busy_o, clk_i, rst_ni)
   `VP_ASSERT(SendWhenReady_A, tx_send |-> tx_ready, clk_i, rst_ni)
-  `VP_ASSERT(ReadyHeld_A, (rsp_q.state inside {RSP_MUL, RSP_MASTER, RSP_SEND}) |-> tx_ready, clk_i,
+  `VP_ASSERT(ReadyHeld_A, (rsp_q.state == RSP_MUL) |-> tx_ready, clk_i, rst_ni)
+  `VP_ASSERT(ResponderFirst_A, (rsp_q.state == RSP_WAIT) && tx_ready |-> rsp_mt_rsp_i.grant, clk_i,
              rst_ni)
   `VP_ASSERT(TurnFits_A, operand_load |-> turn_fits, clk_i, rst_ni)
-  `VP_ASSERT(TurnProductExact_A, (rsp_q.state == RSP_MASTER) |-> turn_exact, clk_i, rst_ni)
-  `VP_ASSERT(RespLaunchTime_A,
-             tx_launch |-> (launch_time - rsp_q.ts_lead == time_t'(turn_q) + LEAD_TIME), clk_i,
-             rst_ni)
+  `VP_ASSERT(RespLaunchTime_A, tx_launch |-> (launch_time - rsp_q.ts_lead == turn_q + LEAD_TIME),
+             clk_i, rst_ni)
   `VP_ASSERT(HoldWhileResponding_A, rsp_q.state != RSP_IDLE |-> rx_hold_o, clk_i, rst_ni)
   `VP_ASSERT(ReqGateHolds_A, !req_gate_en |-> req_d == req_q, clk_i, rst_ni)
   `VP_ASSERT(RspGateHolds_A, !rsp_gate_en |-> rsp_d == rsp_q, clk_i, rst_ni)

@@ -276,6 +276,32 @@ package vp_pkg;
   } capture_t;
 
   // ===========================================================================
+  // Master-time conversion
+  // ===========================================================================
+
+  // A long operand is a calibration run's round-trip sum, of up to 128
+  // exchanges within a 16-bit time-out each
+  localparam int unsigned MT_FREQ_W = 18;
+  localparam int unsigned MT_SHORT_W = 18;
+  localparam int unsigned MT_LONG_W = 16 + FINE_W + 7;
+  localparam int unsigned MT_RESULT_W = MT_LONG_W + CORR_FRAC - FINE_W + 2;
+
+  typedef logic signed [MT_RESULT_W-1:0] mt_result_t;
+
+  typedef struct packed {
+    logic                 req;
+    logic [MT_LONG_W-1:0] x;
+    logic [MT_FREQ_W-1:0] y;
+    mt_result_t           offset;
+  } mt_req_t;
+
+  typedef struct packed {
+    logic       grant;
+    logic       done;
+    mt_result_t result;
+  } mt_rsp_t;
+
+  // ===========================================================================
   // Events
   // ===========================================================================
 

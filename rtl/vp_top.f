@@ -22,6 +22,7 @@ vp_modulator.sv
 vp_gate_out.sv
 vp_protect.sv
 vp_regs.sv
+vp_master_time.sv
 vp_forwarder.sv
 vp_hop_cal.sv
 vp_top.sv

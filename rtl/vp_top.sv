@@ -159,6 +159,8 @@ module vp_top
   logic                  cal_busy;
   logic                  cal_done;
   events_t               cal_events;
+  mt_req_t     [    2:0] mt_req;
+  mt_rsp_t     [    2:0] mt_rsp;
 
   // ===========================================================================
   // Upstream receiver
@@ -210,7 +212,7 @@ module vp_top
   // Sync window
   // ===========================================================================
 
-  // No calibration responder in this build, so nothing holds the receiver on
+  // Receiver held on while the hop calibration responds (rx_hold)
   vp_sync_window u_sync_window (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -497,6 +499,8 @@ module vp_top
       .cal_req_tag_i (cal_req_tag),
       .cal_launch_o  (cal_launch),
       .cal_t1_o      (cal_t1),
+      .mt_req_o      (mt_req[0]),
+      .mt_rsp_i      (mt_rsp[0]),
       .dn_tx_o       (dn_tx_o)
   );
 
@@ -526,9 +530,30 @@ module vp_top
       .cal_t1_i      (cal_t1),
       .hop_delay_o   (hop_delay),
       .cal_valid_o   (cal_valid),
+      .rsp_mt_req_o  (mt_req[1]),
+      .rsp_mt_rsp_i  (mt_rsp[1]),
+      .req_mt_req_o  (mt_req[2]),
+      .req_mt_rsp_i  (mt_rsp[2]),
       .cal_busy_o    (cal_busy),
       .cal_done_o    (cal_done),
       .events_o      (cal_events)
+  );
+
+  // ===========================================================================
+  // Master-time conversion, shared by the forwarder, responder and requester
+  // ===========================================================================
+
+  // The forwarder and the responder are driven by reports of one receiver, at
+  // least a frame apart, so only the requester's long conversion ever waits
+  vp_master_time #(
+      .PORTS(3),
+      .LONG (3'b100)
+  ) u_master_time (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .req_i    (mt_req),
+      .rsp_o    (mt_rsp)
   );
 
   assign up_rx_en_o = rx_en;
