@@ -66,6 +66,12 @@ module vp_mod_edges
 
   typedef logic signed [NEAR_W-1:0] near_t;
 
+  // The lowest bit of the upper part plus or minus one is the inverted valley
+  // bit, and the next bit of the down value is the inverted bit of the up
+  // value, so neither is registered
+  typedef logic [UPPER_W-1:1] up_t;
+  typedef logic [UPPER_W-1:2] down_t;
+
   localparam logic [DT_W-1:0] COARSE_STEP = DT_W'(1) << FINE_W;
   localparam logic [DT_W-1:0] MINP_FLOOR = DT_W'(2) << FINE_W;
 
@@ -81,15 +87,14 @@ module vp_mod_edges
 
   // Valley plus an offset. The upper bits come from a carry select between
   // values registered ahead, so no carry runs through all 32 bits.
-  function automatic time_t add_valley(time_t valley, logic [UPPER_W-1:0] up,
-                                       logic [UPPER_W-1:0] down, near_t offset);
+  function automatic time_t add_valley(time_t valley, up_t up, down_t down, near_t offset);
     logic [   NEAR_W:0] low;
     logic [UPPER_W-1:0] upper;
     low = {1'b0, valley[NEAR_W-1:0]} + {1'b0, offset};
     if (low[NEAR_W] && !offset[NEAR_W-1]) begin
-      upper = up;
+      upper = {up, !valley[NEAR_W]};
     end else if (!low[NEAR_W] && offset[NEAR_W-1]) begin
-      upper = down;
+      upper = {down, !up[1], !valley[NEAR_W]};
     end else begin
       upper = valley[TIME_W-1:NEAR_W];
     end
@@ -135,16 +140,22 @@ module vp_mod_edges
 
   logic                   b_valid_q;
   mod_job_t               b_q;
-  logic     [UPPER_W-1:0] b_valley_up_q;
-  logic     [UPPER_W-1:0] b_valley_down_q;
+  up_t                    b_valley_up_q;
+  down_t                  b_valley_down_q;
   logic     [  LEN_W-1:0] b_len_q;
   logic     [   DT_W-1:0] b_minp_q;
   time_t                  b_age_q;
 
+  logic     [UPPER_W-1:0] a_valley_up;
+  logic     [UPPER_W-1:0] a_valley_down;
+
+  assign a_valley_up   = a_q.valley[TIME_W-1:NEAR_W] + 1'b1;
+  assign a_valley_down = a_q.valley[TIME_W-1:NEAR_W] - 1'b1;
+
   always_ff @(posedge engine_clk) begin
     b_q             <= b_job;
-    b_valley_up_q   <= a_q.valley[TIME_W-1:NEAR_W] + 1'b1;
-    b_valley_down_q <= a_q.valley[TIME_W-1:NEAR_W] - 1'b1;
+    b_valley_up_q   <= a_valley_up[UPPER_W-1:1];
+    b_valley_down_q <= a_valley_down[UPPER_W-1:2];
     b_len_q         <= a_next_q - a_q.valley[LEN_W-1:0];
     b_minp_q        <= (a_minp_q < MINP_FLOOR) ? MINP_FLOOR : a_minp_q;
     b_age_q         <= a_q.start ? '0 : a_q.valley - a_low_on_q;
@@ -167,15 +178,15 @@ module vp_mod_edges
   // Stage C: clamp thresholds, low-side turn-on
   // ===========================================================================
 
-  logic                   c_valid_q;
-  mod_job_t               c_q;
-  logic     [UPPER_W-1:0] c_valley_up_q;
-  logic     [UPPER_W-1:0] c_valley_down_q;
-  logic     [  LEN_W-1:0] c_len_q;
-  logic     [   DT_W-1:0] c_minp_q;
-  logic     [  SUM_W-1:0] c_high_min_q;
-  logic     [  SUM_W-1:0] c_low_min_q;
-  near_t                  c_low_on_q;
+  logic                 c_valid_q;
+  mod_job_t             c_q;
+  up_t                  c_valley_up_q;
+  down_t                c_valley_down_q;
+  logic     [LEN_W-1:0] c_len_q;
+  logic     [ DT_W-1:0] c_minp_q;
+  logic     [SUM_W-1:0] c_high_min_q;
+  logic     [SUM_W-1:0] c_low_min_q;
+  near_t                c_low_on_q;
 
   always_ff @(posedge engine_clk) begin
     c_q <= b_q;
@@ -198,8 +209,8 @@ module vp_mod_edges
 
   logic                         d_valid_q;
   mod_job_t                     d_q;
-  logic        [   UPPER_W-1:0] d_valley_up_q;
-  logic        [   UPPER_W-1:0] d_valley_down_q;
+  up_t                          d_valley_up_q;
+  down_t                        d_valley_down_q;
   logic        [     SUM_W-1:0] d_low_min_q;
   pint_t                        d_width_q;
   logic        [PERIOD_INT_W:0] d_width_dt_l_q;
@@ -230,23 +241,23 @@ module vp_mod_edges
   // Triangle rise relative to the valley
   assign d_rise = near_t'(d_off_q) >>> 1;
 
-  logic                      e_valid_q;
-  mod_job_t                  e_q;
-  logic     [   UPPER_W-1:0] e_valley_up_q;
-  logic     [   UPPER_W-1:0] e_valley_down_q;
-  logic                      e_zero_q;
-  logic                      e_full_q;
-  logic                      e_short_gap_q;
-  logic                      e_guard_late_q;
-  near_t                     e_guard_q;
-  near_t                     e_guard_dt_h_q;
-  near_t                     e_low_on_q;
-  near_t                     e_rise_q;
-  near_t                     e_rise_dt_h_q;
-  near_t                     e_tri_fall_q;
-  near_t                     e_tri_fall_dt_l_q;
-  pint_t                     e_saw_fall_q;
-  logic     [PERIOD_INT_W:0] e_saw_fall_dt_l_q;
+  logic                         e_valid_q;
+  mod_job_t                     e_q;
+  up_t                          e_valley_up_q;
+  down_t                        e_valley_down_q;
+  logic                         e_zero_q;
+  logic                         e_full_q;
+  logic                         e_short_gap_q;
+  logic                         e_guard_late_q;
+  near_t                        e_guard_q;
+  near_t                        e_guard_dt_h_q;
+  near_t                        e_low_on_q;
+  logic signed [     LEN_W-1:0] e_rise_q;
+  logic signed [       LEN_W:0] e_rise_dt_h_q;
+  logic        [     LEN_W-1:0] e_tri_fall_q;
+  near_t                        e_tri_fall_dt_l_q;
+  pint_t                        e_saw_fall_q;
+  logic        [PERIOD_INT_W:0] e_saw_fall_dt_l_q;
 
   always_ff @(posedge engine_clk) begin
     e_q               <= d_q;
@@ -259,9 +270,9 @@ module vp_mod_edges
     e_guard_q         <= d_guard_q;
     e_guard_dt_h_q    <= d_guard_q + near_t'(d_q.dt_h);
     e_low_on_q        <= d_low_on_q;
-    e_rise_q          <= d_rise;
-    e_rise_dt_h_q     <= d_rise + near_t'(d_q.dt_h);
-    e_tri_fall_q      <= d_rise + near_t'(d_width_q);
+    e_rise_q          <= d_rise[LEN_W-1:0];
+    e_rise_dt_h_q     <= (LEN_W + 1)'(d_rise + near_t'(d_q.dt_h));
+    e_tri_fall_q      <= LEN_W'(d_rise + near_t'(d_width_q));
     e_tri_fall_dt_l_q <= d_rise + near_t'(d_width_dt_l_q);
     e_saw_fall_q      <= d_width_q;
     e_saw_fall_dt_l_q <= d_width_dt_l_q;
@@ -279,7 +290,7 @@ module vp_mod_edges
   logic                   g_full;
   near_t                  g_rise;
   near_t                  g_rise_dt_h;
-  near_t                  g_fall;
+  logic  [     LEN_W-1:0] g_fall;
   near_t                  g_fall_dt_l;
   logic  [ LOW_EDGES-1:0] low_valid;
   near_t [ LOW_EDGES-1:0] low_time;
@@ -310,14 +321,14 @@ module vp_mod_edges
       g_rise      = '0;
       g_rise_dt_h = e_dt_h;
     end else begin
-      g_rise      = e_rise_q;
-      g_rise_dt_h = e_rise_dt_h_q;
+      g_rise      = near_t'(e_rise_q);
+      g_rise_dt_h = near_t'(e_rise_dt_h_q);
     end
     if (g_zero) begin
       g_fall      = '0;
       g_fall_dt_l = e_dt_l;
     end else if (e_q.saw) begin
-      g_fall = near_t'(e_saw_fall_q);
+      g_fall = LEN_W'(e_saw_fall_q);
       g_fall_dt_l = near_t'(e_saw_fall_dt_l_q);
     end else begin
       g_fall      = e_tri_fall_q;
@@ -341,35 +352,31 @@ module vp_mod_edges
     high_time[0]  = g_rise_dt_h;
     high_level[0] = 1'b1;
     high_valid[1] = !g_full && (!g_zero || e_q.high);
-    high_time[1]  = g_fall;
+    high_time[1]  = near_t'(g_fall);
     high_level[1] = 1'b0;
 
     // Low-side turn-on carried to the next period
     g_low_on_next = low_valid[2] ? g_fall_dt_l : e_low_on_q;
   end
 
-  // Pack the valid edges to the front, in time order
-  logic  [           1:0] high_count;
-  logic  [           1:0] low_count;
-  near_t [HIGH_EDGES-1:0] high_packed;
-  logic  [HIGH_EDGES-1:0] high_packed_level;
-  near_t [ LOW_EDGES-1:0] low_packed;
-  logic  [ LOW_EDGES-1:0] low_packed_level;
+  // Pack the valid edges to the front, in time order. The second high-side
+  // edge, when there is one, is always the turn-off at the fall, so only the
+  // first is packed.
+  logic  [          1:0] high_count;
+  logic  [          1:0] low_count;
+  near_t                 high_first;
+  logic                  high_first_level;
+  near_t [LOW_EDGES-1:0] low_packed;
+  logic  [LOW_EDGES-1:0] low_packed_level;
+
+  assign high_count       = 2'(high_valid[0]) + 2'(high_valid[1]);
+  assign high_first       = high_valid[0] ? high_time[0] : high_time[1];
+  assign high_first_level = high_valid[0] ? high_level[0] : high_level[1];
 
   always_comb begin
-    high_count        = '0;
-    low_count         = '0;
-    high_packed       = '0;
-    high_packed_level = '0;
-    low_packed        = '0;
-    low_packed_level  = '0;
-    for (int k = 0; k < HIGH_EDGES; k++) begin
-      if (high_valid[k]) begin
-        high_packed[high_count[0]]       = high_time[k];
-        high_packed_level[high_count[0]] = high_level[k];
-        high_count                       = high_count + 1'b1;
-      end
-    end
+    low_count        = '0;
+    low_packed       = '0;
+    low_packed_level = '0;
     for (int k = 0; k < LOW_EDGES; k++) begin
       if (low_valid[k]) begin
         low_packed[low_count]       = low_time[k];
@@ -379,33 +386,35 @@ module vp_mod_edges
     end
   end
 
-  logic                   g_valid_q;
-  logic  [       NPH-1:0] g_phase_q;
-  time_t                  g_valley_q;
-  logic  [   UPPER_W-1:0] g_valley_up_q;
-  logic  [   UPPER_W-1:0] g_valley_down_q;
-  logic  [           1:0] g_high_count_q;
-  near_t [HIGH_EDGES-1:0] g_high_q;
-  logic  [HIGH_EDGES-1:0] g_high_level_q;
-  logic  [           1:0] g_low_count_q;
-  near_t [ LOW_EDGES-1:0] g_low_q;
-  logic  [ LOW_EDGES-1:0] g_low_level_q;
-  logic                   g_high_next_q;
-  near_t                  g_low_on_next_q;
+  logic                  g_valid_q;
+  logic  [      NPH-1:0] g_phase_q;
+  time_t                 g_valley_q;
+  up_t                   g_valley_up_q;
+  down_t                 g_valley_down_q;
+  logic  [          1:0] g_high_count_q;
+  near_t                 g_high_first_q;
+  logic                  g_high_first_level_q;
+  logic  [    LEN_W-1:0] g_high_fall_q;
+  logic  [          1:0] g_low_count_q;
+  near_t [LOW_EDGES-1:0] g_low_q;
+  logic  [LOW_EDGES-1:0] g_low_level_q;
+  logic                  g_high_next_q;
+  near_t                 g_low_on_next_q;
 
   always_ff @(posedge engine_clk) begin
-    g_phase_q       <= e_q.phase;
-    g_valley_q      <= e_q.valley;
-    g_valley_up_q   <= e_valley_up_q;
-    g_valley_down_q <= e_valley_down_q;
-    g_high_count_q  <= high_count;
-    g_high_q        <= high_packed;
-    g_high_level_q  <= high_packed_level;
-    g_low_count_q   <= low_count;
-    g_low_q         <= low_packed;
-    g_low_level_q   <= low_packed_level;
-    g_high_next_q   <= g_full;
-    g_low_on_next_q <= g_low_on_next;
+    g_phase_q            <= e_q.phase;
+    g_valley_q           <= e_q.valley;
+    g_valley_up_q        <= e_valley_up_q;
+    g_valley_down_q      <= e_valley_down_q;
+    g_high_count_q       <= high_count;
+    g_high_first_q       <= high_first;
+    g_high_first_level_q <= high_first_level;
+    g_high_fall_q        <= g_fall;
+    g_low_count_q        <= low_count;
+    g_low_q              <= low_packed;
+    g_low_level_q        <= low_packed_level;
+    g_high_next_q        <= g_full;
+    g_low_on_next_q      <= g_low_on_next;
   end
 
   // ===========================================================================
@@ -420,10 +429,10 @@ module vp_mod_edges
   assign h_keep = g_valid_q && |(g_phase_q & run_i & ~kill_i);
 
   always_comb begin
-    for (int k = 0; k < HIGH_EDGES; k++) begin
-      h_high[k].t = add_valley(g_valley_q, g_valley_up_q, g_valley_down_q, g_high_q[k]);
-      h_high[k].level = g_high_level_q[k];
-    end
+    h_high[0].t = add_valley(g_valley_q, g_valley_up_q, g_valley_down_q, g_high_first_q);
+    h_high[0].level = g_high_first_level_q;
+    h_high[1].t = add_valley(g_valley_q, g_valley_up_q, g_valley_down_q, near_t'(g_high_fall_q));
+    h_high[1].level = 1'b0;
     for (int k = 0; k < LOW_EDGES; k++) begin
       h_low[k].t = add_valley(g_valley_q, g_valley_up_q, g_valley_down_q, g_low_q[k]);
       h_low[k].level = g_low_level_q[k];
@@ -439,12 +448,18 @@ module vp_mod_edges
     end
   end
 
+  edge_t push_high_first_q;
+  time_t push_high_fall_q;
+
   always_ff @(posedge engine_clk) begin
     push_high_count_o <= g_high_count_q;
-    push_high_o       <= h_high;
+    push_high_first_q <= h_high[0];
+    push_high_fall_q  <= h_high[1].t;
     push_low_count_o  <= g_low_count_q;
     push_low_o        <= h_low;
   end
+
+  assign push_high_o = {edge_t'{t: push_high_fall_q, level: 1'b0}, push_high_first_q};
 
   // ===========================================================================
   // Stage valid bits
@@ -541,8 +556,9 @@ module vp_mod_edges
         g_valley_up_q,
         g_valley_down_q,
         g_high_count_q,
-        g_high_q,
-        g_high_level_q,
+        g_high_first_q,
+        g_high_first_level_q,
+        g_high_fall_q,
         g_low_count_q,
         g_low_q,
         g_low_level_q,
@@ -551,7 +567,7 @@ module vp_mod_edges
       }
   );
   localparam int unsigned PUSH_FLOPS = $bits(
-      {push_o, push_high_count_o, push_high_o, push_low_count_o, push_low_o}
+      {push_o, push_high_count_o, push_high_first_q, push_high_fall_q, push_low_count_o, push_low_o}
   );
 
   localparam int unsigned EDGE_FLOPS = PIPE_FLOPS + PUSH_FLOPS;
@@ -566,9 +582,10 @@ module vp_mod_edges
   );
 
   // Only the low bits of the next valley are read, and the coarse count and
-  // committed dead times by the checks
+  // committed dead times by the checks. The low bits of the up and down values
+  // are rebuilt from the valley.
   logic unused_inputs;
-  assign unused_inputs = ^{pick_next_i, coarse_i, dt_h_i, dt_l_i};
+  assign unused_inputs = ^{pick_next_i, coarse_i, dt_h_i, dt_l_i, a_valley_up[0], a_valley_down[1:0]};
 
   // ===========================================================================
   // Assertions
