@@ -9,6 +9,7 @@ tests_lock.cpp
 tests_frames.cpp
 tests_output.cpp
 tests_respread.cpp
+tests_range_pulses.cpp
 tests_chain.cpp
 tests_chain_more.cpp
 tests_power.cpp
