@@ -313,7 +313,7 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
     int64_t t1 = 0, t2 = 0, t3 = 0, t4 = 0;
     uint32_t turn = 0;
   };
-  std::vector<Exchange> good;
+  std::vector<Exchange> good, answered;
   double dy_rsp = 0;
   std::vector<int64_t> requests;
   for (LinkFrame& req : down.frames) {
@@ -346,16 +346,36 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
       }
 
       // Good when SETTLED and reported at the requester within TIMEOUT cycles of the launch
-      if (!r.frame.corr_valid || !resp.stamped || resp.ts_epoch != up.epoch()) break;
+      if (!resp.stamped || resp.ts_epoch != up.epoch()) break;
       const int64_t reported = (resp.ts_fine >> fw) + kCalRespBits * kBitCycles;
       if (reported > (req.launch_fine >> fw) + timeout) break;
+      if (!r.frame.corr_valid) {
+        ++h.unsettled;
+        if (h.unsettled_first < 0) h.unsettled_first = static_cast<int64_t>(good.size());
+        answered.push_back({req.launch_fine, req.ts_fine, resp.launch_fine, resp.ts_fine, r.frame.corr});
+        break;
+      }
       good.push_back({req.launch_fine, req.ts_fine, resp.launch_fine, resp.ts_fine, r.frame.corr});
+      answered.push_back(good.back());
       break;
     }
   }
 
-  // Hop delay of section 12.4 from the first N good exchanges, t4 at the centre of its step
+  // Hop delay of section 12.4 from the first N good exchanges, t4 at the centre of its step.
+  // Without N good ones, the answered exchanges show whether unsettled responses were used.
   const int64_t n = int64_t{1} << log2;
+  if (static_cast<int64_t>(good.size()) < n && static_cast<int64_t>(answered.size()) >= n) {
+    int64_t s_rtt = 0, s_turn = 0;
+    for (int64_t i = 0; i < n; ++i) {
+      s_rtt += answered[i].t4 - answered[i].t1;
+      s_turn += answered[i].turn;
+    }
+    const uint32_t hop_now = env.read(up, reg::kHopDelay) & 0xFFFFFF;
+    for (int32_t y : y_near(up, (answered[n - 1].t4 >> fw) + kCalRespBits * kBitCycles)) {
+      const int64_t d = to_units(s_rtt, y, fw) + n * half - s_turn;
+      h.used_unsettled = h.used_unsettled || clamp(floor_shift(d + n, log2 + 1), 0, 0xFFFFFF) == hop_now;
+    }
+  }
   h.exchanges = static_cast<unsigned>(std::min<int64_t>(static_cast<int64_t>(good.size()), n));
   h.hop_read = env.read(up, reg::kHopDelay) & 0xFFFFFF;
   const double unit_fs = master.cycle_fs() / 128.0;
@@ -422,6 +442,12 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
     const int64_t report_cycle = (out.launch_fine >> fw) - 23;
     for (int64_t l : requests) {
       if ((l >> fw) >= taken && (l >> fw) <= report_cycle) ++h.req_in_frame;
+    }
+
+    // CAL_FOLLOWS on every SYNC frame forwarded between the run's first request and its last response
+    if (!requests.empty() && h.complete && out.launch_fine > requests.front() && out.launch_fine < h.done_fine &&
+        !o.frame.cal_follows) {
+      ++h.no_follows;
     }
 
     const bool after_run = h.complete && out.launch_fine > h.done_fine + (int64_t{200} << fw);

@@ -133,6 +133,10 @@ struct HopCheck {
   double fwd_res_max = 0;     // longest residence, cycles
   double fwd_res_min = 0;     // shortest residence, cycles
   unsigned req_in_frame = 0;  // requests launched while a SYNC frame was in progress upstream
+  unsigned no_follows = 0;    // SYNC frames forwarded during the run without CAL_FOLLOWS
+  unsigned unsettled = 0;     // responses without SETTLED
+  int64_t unsettled_first = -1;
+  bool used_unsettled = false;  // HOP_DELAY is the result of exchanges that include unsettled ones
   double bound_ps = 0;        // bound of the specification on |HOP - true|
   double freq_term_ps = 0;    // its frequency-estimate term
 };

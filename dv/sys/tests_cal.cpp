@@ -30,7 +30,9 @@ void check_run(Env& env, Dut& up, Dut& dn, const Master& master, double delay_fs
               h.exchanges, h.fwd_checked, h.fwd_res_min, h.fwd_res_max);
   errors.push_back(h.error_ps);
   if (freq_term) *freq_term = std::max(*freq_term, h.freq_term_ps);
-  CHECK(h.complete, "%s: %u good exchanges found, 8 expected", tag, h.exchanges);
+  CHECK(h.complete, "%s: %u good exchanges found, 8 expected (%u responses without SETTLED)", tag, h.exchanges,
+        h.unsettled);
+  CHECK(!h.used_unsettled, "%s: HOP_DELAY %u is the result of exchanges with unsettled responses", tag, h.hop_read);
   CHECK(!h.complete || h.hop_match, "%s: HOP_DELAY %u, section 12.4 gives %lld from the exchanges", tag, h.hop_read,
         static_cast<long long>(h.hop_pred));
   CHECK(!h.complete || std::fabs(h.error_ps) <= h.bound_ps, "%s: HOP_DELAY %u, true %.2f units, error %.1f ps (bound %.1f)",
@@ -43,6 +45,7 @@ void check_run(Env& env, Dut& up, Dut& dn, const Master& master, double delay_fs
         tag, h.fwd_res_min, h.fwd_res_max);
   CHECK(h.req_in_frame == 0, "%s: %u requests launched while a SYNC frame was in progress upstream", tag,
         h.req_in_frame);
+  CHECK(h.no_follows == 0, "%s: %u SYNC frames forwarded during the run without CAL_FOLLOWS", tag, h.no_follows);
 }
 
 // =============================================================================

@@ -37,7 +37,11 @@ void chain4(Env& env, unsigned m) {
   s0.jitter_ps = 200;
   ChainBench chain(env);
   chain.build(s0, {100, -100, 100, -100}, {23.9, 41.3, 17.6}, {3.1, 1.3, 0.7, 2.2});
-  chain.start();
+  // The last module has no module below, so software gives it a hop delay
+  // and its first failed run is not repeated (section 12.3)
+  chain.start([&](unsigned i, Bench& b) {
+    if (i + 1 == kMods) env.write(*b.dut, reg::kHopDefault, 1);
+  });
   const Master& master = chain.master();
   const double period = master.period_fs();
   const int64_t start = env.now_fs();
@@ -154,6 +158,8 @@ void chain4(Env& env, unsigned m) {
                 h.fwd_res_min, h.fwd_res_max);
     CHECK(h.complete && h.hop_match, "hop %u: HOP_DELAY %u, section 12.4 gives %lld from %u exchanges", i + 1,
           h.hop_read, static_cast<long long>(h.hop_pred), h.exchanges);
+    CHECK(!h.used_unsettled, "hop %u: HOP_DELAY %u is the result of exchanges with %u unsettled responses", i + 1,
+          h.hop_read, h.unsettled);
     CHECK(!h.complete || std::fabs(h.error_ps) <= h.bound_ps, "hop %u: error %.1f ps (bound %.1f)", i + 1, h.error_ps,
           h.bound_ps);
     CHECK(h.turn_bad == 0, "hop %u: %u of %u turnarounds differ from section 12.5", i + 1, h.turn_bad,
@@ -164,6 +170,8 @@ void chain4(Env& env, unsigned m) {
           h.fwd_res_min, h.fwd_res_max);
     CHECK(h.req_in_frame == 0, "hop %u: %u requests launched while a SYNC frame was in progress", i + 1,
           h.req_in_frame);
+    CHECK(h.no_follows == 0, "hop %u: %u SYNC frames forwarded during the run without CAL_FOLLOWS", i + 1,
+          h.no_follows);
   }
 
   // Receiver on-time from enable to the end of the module's first calibration

@@ -39,7 +39,11 @@ void chain_8(Env& env) {
     report.fail("chain_8 needs the shipped build, NPH = 4 (this build has %u)", chain.dut(0).nph);
     return;
   }
-  chain.start([&](unsigned i, Bench& b) { env.write(*b.dut, reg::kPhaseCfg, (4 * i) | 0xF00); });
+  // The last module has no module below, so software gives it a hop delay
+  chain.start([&](unsigned i, Bench& b) {
+    env.write(*b.dut, reg::kPhaseCfg, (4 * i) | 0xF00);
+    if (i + 1 == kMods) env.write(*b.dut, reg::kHopDefault, 1);
+  });
   const Master& master = chain.master();
   const double period = master.period_fs();
   const int64_t start = env.now_fs();
