@@ -35,6 +35,8 @@ struct Schedule {
   std::function<bool(unsigned module, unsigned frame)> lost;
   unsigned jump_from = ~0u;  // frames from here on carry their sequence plus jump
   unsigned jump = 0;
+  unsigned period_from = ~0u;  // the master's period changes at this frame's boundary
+  double frame_shift_fs = 0;   // leading edge moved per frame after the change
 
   unsigned n_at(unsigned frame) const {
     unsigned n = n0;
@@ -101,7 +103,10 @@ struct Fleet {
       b.program();
       env.write(*b.dut, reg::kPhaseCfg, bases[i] | (modes << 8));
       const unsigned module = static_cast<unsigned>(i);
-      b.link->hook = [this, module](unsigned j, FramePlan& p) { plan.fill(module, j, master().seq0, p); };
+      b.link->hook = [this, module](unsigned j, FramePlan& p) {
+        plan.fill(module, j, master().seq0, p);
+        if (j >= plan.period_from) p.offset_fs += (j - plan.period_from) * plan.frame_shift_fs;
+      };
     }
   }
 
@@ -401,6 +406,7 @@ struct SpreadCase {
   std::vector<unsigned> steps;  // N after each change, one frame apart
   std::function<std::vector<unsigned>(unsigned)> layout;
   bool sawtooth = false;
+  int period_delta = 0;  // master period change in cycles, one frame after the first change
 };
 
 void respread(Env& env, const SpreadCase& c, const char* tag) {
@@ -421,7 +427,35 @@ void respread(Env& env, const SpreadCase& c, const char* tag) {
   const unsigned seq_s = (fl.master().seq0 + first) & 0xFF;
   std::vector<int64_t> from_fine;
   for (size_t mi = 0; mi < fl.mods.size(); ++mi) from_fine.push_back(fl.mods[mi]->fine_now());
+
+  // Master period change in the middle of the re-spread. Software writes the
+  // new nominal period after the frame before it, so the next update takes it.
+  if (c.period_delta) {
+    fl.plan.period_from = first + 1;
+    fl.plan.frame_shift_fs = s.m * c.period_delta * fl.master().cycle_fs();
+    while (fl.next_frame() < first + 1) fl.run_frames(1);
+    for (size_t mi = 0; mi < fl.mods.size(); ++mi) {
+      Dut& d = fl.dut(mi);
+      env.write(d, reg::kPNomInt, static_cast<uint32_t>((480 + c.period_delta) << d.fine_w));
+    }
+  }
   fl.run_frames(8);
+  if (c.period_delta) {
+    const auto& log = fl.dut(0).model->valleys();
+    int64_t t_first = -1;
+    for (const ValleyRecord& r : log) {
+      if (r.z_int >= from_fine[0] && t_first < 0) t_first = static_cast<int64_t>(r.period >> 24);
+    }
+    const int64_t t_last = static_cast<int64_t>(log.back().period >> 24);
+    char text[80];
+    std::snprintf(text, sizeof(text), "%s_period_before", tag);
+    report.figure(text, static_cast<double>(t_first), "fine steps");
+    std::snprintf(text, sizeof(text), "%s_period_after", tag);
+    report.figure(text, static_cast<double>(t_last), "fine steps");
+    const int64_t want = int64_t{c.period_delta} << fl.dut(0).fine_w;
+    CHECK(std::llabs(t_last - t_first - want) < want / 4, "period moved by %lld fine steps, the master by %lld",
+          static_cast<long long>(t_last - t_first), static_cast<long long>(want));
+  }
 
   // Each module applies the change at the commanded sequence
   for (size_t mi = 0; mi < fl.mods.size(); ++mi) {
@@ -602,11 +636,13 @@ std::vector<unsigned> sixteen(unsigned nph) {
 void respread_8_3(Env& env) { respread(env, {8, {3}, eight, true}, "respread_8_3"); }
 void respread_3_8(Env& env) { respread(env, {3, {8}, eight, false}, "respread_3_8"); }
 void respread_2_16_15(Env& env) { respread(env, {2, {16, 15}, sixteen, false}, "respread_2_16_15"); }
+void respread_period(Env& env) { respread(env, {8, {3}, eight, false, 1}, "respread_period"); }
 
 Register r1("respread_8_3", respread_8_3);
 Register r2("respread_3_8", respread_3_8);
 Register r3("respread_2_16_15", respread_2_16_15);
 Register r4("cmd_holdover", cmd_holdover);
+Register r5("respread_period", respread_period);
 
 }  // namespace
 
