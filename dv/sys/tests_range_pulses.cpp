@@ -109,7 +109,7 @@ void range_pulses(Env& env, double period_cycles, unsigned m, const char* tag) {
   std::snprintf(name, sizeof(name), "%s_min_on_time", tag);
   report.figure(name, static_cast<double>(min_on) / static_cast<double>(one), "coarse steps");
   report.info("periods: %u normal, %u clamped to 0 %%, %u clamped to 100 %%", plans[0], plans[1], plans[2]);
-  CHECK(compared > 200, "only %u edges compared", compared);
+  CHECK(compared > 60 * d.nph, "only %u edges compared", compared);
   CHECK(bad == 0, "%u gate edges differ from the model", bad);
   CHECK(overlaps == 0, "%u overlaps of complementary legs", overlaps);
   CHECK(plans[1] > 0 && plans[2] > 0, "a clamp was never taken (%u at 0 %%, %u at 100 %%)", plans[1], plans[2]);
