@@ -358,7 +358,7 @@ in fine steps. When this rule is broken the receiver is enabled as soon as
 the prediction is known.
 
 A step never moves a window in absolute time. It moves the reference carrier
-by e_full and sets A to c_f, which is the old A minus e_full, so every later
+by its step value and sets A to the old A minus that value, so every later
 prediction Zf(s) + A is where it would have been without the step. A phase
 step or re-step leaves P unchanged, and the frequency step changes it only
 from the commit point after the step, so the frame after any step is off its
@@ -384,9 +384,12 @@ frequency step (section 12.3).
 Every later accepted frame in ACQUIRE drives the loop with the acquire gains,
 whether CORR_VALID is set or not, because a correction that lacks a hop delay
 is a constant that shifts the phase but not the frequency. The frame takes a
-re-step instead, which is a phase step without a loop update, when its
-CORR_VALID differs from that of the frame that took the last step, or when
-\|e_full\| ≥ 2·LOCK_THRESH. The second rule takes out a correction that
+re-step instead, when its CORR_VALID differs from that of the frame that took
+the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step has no loop
+update and moves the carrier by e_full − e_last only, where e_last is the
+e_full of the last loop update (0 when a phase or frequency step came after
+it), so the loop keeps its own phase error and the frequency error that this
+error carries. The second rule takes out a correction that
 changes by a hop delay while CORR_VALID stays clear, which happens when the
 hop above an upstream module completes its calibration before the hops below
 it. A small change of the correction stays below the threshold and is removed
@@ -394,10 +397,11 @@ by the loop.
 
 Only updates of frames with CORR_VALID set count toward LOCK_COUNT, and a
 step, a re-step, a miss and an update with \|e\| ≥ LOCK_THRESH restart the
-count. The acquire update of a frame that finds the count at c uses the
-acquire gains divided by 2^c (section 6.1), so the gains step down over the
-last LOCK_COUNT updates before lock and the integrator carries less noise
-into TRACK.
+count. The first LOCK_COUNT updates in TRACK after lock hand the gains over.
+Update h of them (h = 0, 1, ...) uses the acquire gains divided by 2^(h+1),
+and later updates use the track gains (section 6.1). The loop so keeps
+pulling in the frequency for a few frames after lock while its gains step
+down, and the integrator carries little noise into the track gains.
 
 FREQ_SETTLED is set by the second acquire update after the frequency step. It
 is cleared when a phase step is taken from ACQUIRE before the step or from
@@ -456,15 +460,17 @@ I is held in P units (24 fraction bits) and is at most 31 bits in magnitude,
 because I_MAX is 31 bits. y is the frequency estimate I / P_NOM with an LSB of
 2^-28. RECIP is programmed as round(2^(18 + RECIP.SHIFT) / P_NOM_INT).
 
-The acquire gains apply in ACQUIRE, the track gains in TRACK. L is the gain
-normalization of section 6.2 and c is the lock count of section 5.3 (0 in
-TRACK). The frequency step runs steps 1 to 9 with KI.MANT = 2^17,
-S_i = 17 + L_M and term_p = 0, where L_M = ceil(log2 M) (0 for M = 1, 8 for
-M = 256), so I grows by e·2^(24 − L_M) and P becomes P_NOM + I. A phase step
-and a re-step run steps 1 to 3 only. A window without update in TRACK or
-HOLDOVER, and every window in LOS, sets P = P_NOM + I and leaves I and y
-unchanged, and so does a miss in ACQUIRE after the step. The phase error
-e_full is published in PHASE_ERR at every update and at every step.
+The acquire gains apply in ACQUIRE and in the hand-over updates of section
+5.3, the track gains in the rest of TRACK. L is the gain normalization of
+section 6.2, and c is h + 1 in hand-over update h and 0 otherwise. The
+frequency step runs steps 1 to 9 with KI.MANT = 2^17, S_i = 17 + L_M and
+term_p = 0, where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256), so I grows
+by e·2^(24 − L_M) and P becomes P_NOM + I. A phase step and a re-step run
+steps 1 to 3 only. No step loads the capture registers. A window without
+update in TRACK or HOLDOVER, and every window in LOS, sets P = P_NOM + I and
+leaves I and y unchanged, and so does a miss in ACQUIRE after the step. The
+phase error e_full is published in PHASE_ERR at every update and at every
+step.
 
 An update takes at most SERVO_MAX_CYCLES = 64 cycles from the window decision
 to the staged period word, against more than 1,000 cycles between frames
@@ -494,12 +500,14 @@ that the rule on M of section 16 allows has d ≤ M + ceil(1064 / T_cycles).
 The delay d depends on the arrival offset A, which grows along the chain, so
 the servo divides its gains by 2^L, the power of two above M + n:
 
-* n is the number of reference commit points, from that of boundary s on,
-  that have passed by the cycle in which the frame is reported,
+* n is the number of reference valleys from boundary s, included, to the
+  cycle in which the frame is reported (0 when it is reported before
+  boundary s),
 * L is the bit length of M + n, so 2^L > M + n.
 
-The update applies at the commit point of valley n or n + 1 after the
-boundary, so d is n or n + 1 and 2^L ≥ M + d. The gain per frame is then
+The servo result is staged within SERVO_MAX_CYCLES of the report, so the
+update applies at the commit point of valley n or n + 1 after the boundary, d
+is n or n + 1, and 2^L ≥ M + d. The gain per frame is then
 KP.MANT·2^-(KP.SHIFT + c)·M / 2^L, between 1/(2·(1 + d/M)) and 1/(1 + d/M) of
 the register value, and it falls as the delay grows. The verification plan's
 dlsim script builds the state-space form of this model.
@@ -538,17 +546,18 @@ from errors of a few fine steps.
 
 The step is computed from the full 32-bit e_full of steps 1 to 3, never from
 the saturated e. The reference carrier and every time derived from it move by
-e_full fine steps and the fraction of Z is kept. A phase step and a re-step
-leave I, P and y unchanged. The frequency step also stages the I, P and y of
-section 6.1, which the time base takes at its next reference commit point as
-any other update.
+e_full fine steps and the fraction of Z is kept, or by e_full − e_last for a
+re-step (section 5.3). A phase step and a re-step leave I, P and y unchanged.
+The frequency step also stages the I, P and y of section 6.1, which the time
+base takes at its next reference commit point as any other update.
 A negative step can leave the next valley in the past. The time base then
 advances period by period, at most one period every two cycles, until the next
 valley lies in the future, and these periods produce no gate edges. They are
 reported like other periods, so a boundary passed in the catch-up gets its
 window, because its frame is still to come. This happens when a frame is
 reported after the next local boundary at the end of a long chain. The
-arrival offset A becomes c_f.
+arrival offset A becomes c_f, or c_f + e_last after a re-step, which is the
+old A minus the step.
 
 7 Time base and carriers
 ========================
