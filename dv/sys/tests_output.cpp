@@ -495,6 +495,92 @@ void sawtooth_start(Env& env) {
   CHECK(b.check_overlap(d.fine_to_fs(starts.front()), env.now_fs()) == 0, "complementary legs overlap");
 }
 
+// =============================================================================
+// Negative phase step with a catch-up, and no step while gates run
+// =============================================================================
+
+// The master's carrier moves back by 1.5 T during LOS, so the step that takes
+// the returning frame leaves the next valley in the past and the time base
+// catches up. Steps come only in ACQUIRE and LOS, where the gates are forced
+// off (Violet-PWM Interface Specification, sections 6.3 and 7.3).
+void catchup_step(Env& env) {
+  Scenario s;
+  s.holdover_limit = 4;
+  Bench b(env, s);
+  bool stop = false;
+  b.create();
+  b.master->n_active = b.dut->nph;
+  b.start();
+  b.hook([&](unsigned, FramePlan& p) {
+    if (stop) p.send = false;
+  });
+  env.write(*b.dut, reg::kPhaseCfg, static_cast<uint32_t>(env.rng() & 0xFF) << 8);
+  b.enable();
+  CHECK(b.wait_lock(300) > 0, "no lock");
+  if (report.errors) return;
+  b.run_frames(2);
+  Dut& d = *b.dut;
+
+  // Cycles in which some leg is not forced off
+  std::vector<std::pair<int64_t, bool>> running;
+  d.per_cycle.push_back([&](Dut& x) {
+    bool any = false;
+    for (unsigned i = 0; i < x.nph; ++i) any = any || !forced_off(x, i);
+    if (running.empty() || running.back().second != any) running.push_back({x.coarse() + 1, any});
+  });
+  auto running_at = [&](int64_t c) {
+    bool r = false;
+    for (const auto& e : running) {
+      if (e.first <= c) r = e.second;
+    }
+    return r;
+  };
+
+  unsigned skipped = 0, rounds = 0;
+  int64_t first_step_check = d.coarse();
+  while (skipped == 0 && rounds < 4) {
+    ++rounds;
+    stop = true;
+    env.run_until([&] { return d.model->state() == kLos; }, static_cast<int64_t>(10 * s.m * b.period_fs()));
+    b.master->phase_fs -= 1.5 * b.period_fs();
+    const size_t valleys_before = d.model->valleys().size();
+    stop = false;
+    const double relock = b.wait_lock(600);
+    CHECK(relock > 0, "no lock after the step in round %u", rounds);
+    if (relock <= 0) break;
+    for (size_t v = valleys_before; v < d.model->valleys().size(); ++v) skipped += d.model->valleys()[v].skipped ? 1 : 0;
+    b.run_frames(2);
+  }
+  d.per_cycle.clear();
+  report.figure("catchup_rounds", rounds, "LOS and re-steps");
+  report.figure("catchup_periods_dropped", skipped, "periods");
+  CHECK(skipped > 0, "no step left the next valley in the past");
+
+  // Every step of the run falls in a cycle with every gate forced off
+  unsigned steps = 0, bad_steps = 0;
+  for (const std::string& n : d.model->notes()) {
+    long long c = 0;
+    if (std::sscanf(n.c_str(), "step at cycle %lld", &c) != 1 || c < first_step_check) continue;
+    ++steps;
+    if (running_at(c) || running_at(c + kServoMax)) {
+      ++bad_steps;
+      report.fail("step at cycle %lld while a gate runs", c);
+    }
+  }
+  report.figure("catchup_steps_checked", steps, "steps");
+  CHECK(steps > 0, "no step after the first lock");
+  CHECK(bad_steps == 0, "%u steps while gates run", bad_steps);
+
+  // Edges after the last lock against the model, and no interlock
+  unsigned compared = 0;
+  const unsigned bad = b.check_pulses((d.model->lock_cycle() + 2 * 480) << d.fine_w, b.fine_now() - (600 << d.fine_w),
+                                      &compared);
+  CHECK(compared > 0, "no gate edges after the last lock");
+  CHECK(bad == 0, "%u gate edges differ from the model after the last lock", bad);
+  CHECK(!(env.read(d, reg::kEvent) & (1u << kEvIlock)), "ILOCK raised");
+  CHECK(b.check_overlap(0, env.now_fs()) == 0, "complementary legs overlap");
+}
+
 Register r1("axis", axis);
 Register r2("pulses", pulses);
 Register r3("no_overlap", no_overlap);
@@ -504,6 +590,7 @@ Register r6("reset_mid", reset_mid);
 Register r7("reset_leg_on", reset_leg_on);
 Register r8("cal_idle_after_reset", cal_idle_after_reset);
 Register r9("sawtooth_start", sawtooth_start);
+Register r10("catchup_step", catchup_step);
 
 }  // namespace
 
