@@ -51,12 +51,17 @@ The unit testbenches and what each covers are listed below.
    planner      targets over N = 1..32 and g < 32 against exact g·T/N, commands
                 (arm, repeat, replace, apply, late, drop), active-count recovery
                 (S4), re-spread slew and added-phase start (R10), a second command
-                during a re-spread (S5), a period change during a re-spread
+                during a re-spread (S5), a period change during a re-spread, a
+                locked report naming a boundary that has not passed since reset
    modgate      every edge of random duty, dead time, minimum pulse, mode and
                 period sweeps against the model, the invariants on every cycle,
                 R1, R2, R3 and S2 as directed cases, 0 % and 100 % and duties just
                 inside each clamp, dead time longer than the pulse, forced off in
                 mid-pulse
+   timebase     records of the reference carrier against Z(k + 1) = Z(k) + P(k)
+                from Z(0) = 0 with a boundary every M periods, phase steps of both
+                signs whose value is valid in the step cycle only, and negative
+                steps of several periods with their catch-up records
    ===========  ===================================================================
 
 3 System tests
@@ -67,66 +72,100 @@ chain of modules. They are listed below with the targets they measure.
 
 .. table:: System tests
 
-   ================  ================================================================
-   Test              Checks
-   ================  ================================================================
-   lock_cold_m8      lock from cold at 1 MHz, M = 8, under 200 periods
-   lock_cold_m16     lock from cold at 1 MHz, M = 16, under 200 periods
-   track_4000        carrier-zero error over 4,000 periods, ±100 ppm, 200 ps RMS
-                     jitter: under 250 ps RMS and 1 ns peak
-   holdover_16       error after 16 missed frames under 1 ns
-   step_response     measured phase error after a step against dlsim of the loop
-                     model, within the bound the test states
-   window_edges      edges exactly on each window boundary accepted, one fine step
-                     outside rejected with WIN_REJ
-   crc_error         a CRC error on a clean edge is rejected and counted, and no
-                     correction is applied
-   code_violation    a code violation is rejected and counted
-   seq_jump          SEQ_JUMP, its counter and the dropped command
-   tdc_wrap          TDC codes at the coarse wrap, sampler early and late, timestamp
-                     to one fine step
-   axis              one beat per cycle, an out-of-range index raises AXIS_ERR
-   pulses            every pulse width and edge against the reference model
-   no_overlap        complementary gates never on together, dead time never short,
-                     on the delay-line edges
-   fault             gates off within FAULT_OFF_CYCLES, restart at the first valley
-                     after the latch clears
-   los               LOS forces the gates off, then reacquisition
-   reset_mid         reset alone in mid-traffic, gate outputs in reset (S1), an APB
-                     access and a duty beat in the first cycle after reset
-   rx_on_time        receiver enabled under 15 % of the time at 1 MHz, M = 16
-   track_from_lock   carrier-zero error over the first 4,000 periods after lock,
-                     seeds 1 to 5: under 250 ps RMS and 1 ns peak
-   range_100k_m1,    one module at the smallest and largest M that section 16 allows
-   range_100k_m11,   with the reset WIN.W, reset gains: lock under 200 periods
-   range_2m_m5,      (LOCK_COUNT + 3 frames at M = 238), tracking under 250 ps RMS
-   range_2m_m238     and 1 ns peak, 16 missed frames in holdover under 1 ns.
-                     Tracking is measured over 500 periods at M = 1 and 484 at
-                     M = 11 (100 kHz), and 4,000 at 2 MHz
-   long_chain_seq    frame reported 0.5 µs after the next boundary: lock, STATUS.SEQ
-                     against the master, a phase-count command applied at its
-                     boundary
-   corr_invalid      frames without CORR_VALID before lock, in holdover and to LOS
-   chain_2           two modules: hop calibration within 12 correction units,
-                     module 2 locks and stays under 1 ns peak
-   cal_sweep         hop delay at eight points across one coarse step, with and
-                     without 200 ps RMS jitter: HOP_DELAY equal to section 12.4
-                     from the harness timestamps and within its bound, every
-                     turnaround (12.5) and forwarded correction (12.1) recomputed,
-                     constant residence, no request while a SYNC frame is in
-                     progress; also at NPH = 1, FINE_W = 4 and NPH = 8, FINE_W = 6
-   chain_4_m8,       master and four modules from cold, crystals alternating at
-   chain_4_m16       ±100 ppm, 200 ps RMS jitter, seeds 1 to 3: whole chain locked
-                     under 200 periods, lock against the model, every module under
-                     250 ps RMS and 1 ns peak over 4,000 periods from its own lock,
-                     every hop checked as in cal_sweep, up_rx_en_o under 15 % after
-                     calibration at M = 16, with up_rx_en_o and dn_rx_en_o reported
-                     during and after calibration; chain_4 is chain_4_m16 at seed 1
-   chain_8           eight modules, 32 active phases (PHASE_CFG.BASE = 4·i): every
-                     module locks, STATUS.SEQ equals the master's sequence in three
-                     frames, every valley within 1 ns of g·T/32 over 48 periods,
-                     32 distinct phases in order in every period
-   ================  ================================================================
+   ==================  ================================================================
+   Test                Checks
+   ==================  ================================================================
+   lock_cold_m8        lock from cold at 1 MHz, M = 8, under 200 periods
+   lock_cold_m16       lock from cold at 1 MHz, M = 16, under 200 periods
+   track_4000          carrier-zero error over 4,000 periods, ±100 ppm, 200 ps RMS
+                       jitter: under 250 ps RMS and 1 ns peak
+   holdover_16         error after 16 missed frames under 1 ns
+   step_response       measured phase error after a step against dlsim of the loop
+                       model, within the bound the test states
+   window_edges        edges exactly on each window boundary accepted, one fine step
+                       outside rejected with WIN_REJ
+   crc_error           a CRC error on a clean edge is rejected and counted, and no
+                       correction is applied
+   code_violation      a code violation is rejected and counted
+   seq_jump            SEQ_JUMP, its counter and the dropped command
+   tdc_wrap            TDC codes at the coarse wrap, sampler early and late, timestamp
+                       to one fine step
+   axis                one beat per cycle, an out-of-range index raises AXIS_ERR
+   pulses              every pulse width and edge against the reference model
+   no_overlap          complementary gates never on together, dead time never short,
+                       on the delay-line edges
+   fault               gates off within FAULT_OFF_CYCLES, restart at the first valley
+                       after the latch clears
+   los                 LOS forces the gates off, then reacquisition
+   reset_mid           reset alone in mid-traffic, gate outputs in reset (S1), an APB
+                       access and a duty beat in the first cycle after reset
+   rx_on_time          receiver enabled under 15 % of the time at 1 MHz, M = 16
+   track_from_lock     carrier-zero error over the first 4,000 periods after lock,
+                       seeds 1 to 5: under 250 ps RMS and 1 ns peak
+   range_100k_m1,      one module at the smallest and largest M that section 16 allows
+   range_100k_m11,     with the reset WIN.W, reset gains: lock under 200 periods
+   range_2m_m5,        (LOCK_COUNT + 3 frames at M = 238), tracking under 250 ps RMS
+   range_2m_m238       and 1 ns peak, 16 missed frames in holdover under 1 ns.
+                       Tracking is measured over 500 periods at M = 1 and 484 at
+                       M = 11 (100 kHz), and 4,000 at 2 MHz
+   long_chain_seq      frame reported 0.5 µs after the next boundary: lock, STATUS.SEQ
+                       against the master, a phase-count command applied at its
+                       boundary
+   corr_invalid        frames without CORR_VALID before lock, in holdover and to LOS
+   chain_2             two modules: hop calibration within 12 correction units,
+                       module 2 locks and stays under 1 ns peak
+   cal_sweep           hop delay at eight points across one coarse step, with and
+                       without 200 ps RMS jitter: HOP_DELAY equal to section 12.4
+                       from the harness timestamps and within its bound, every
+                       turnaround (12.5) and forwarded correction (12.1) recomputed,
+                       constant residence, no request while a SYNC frame is in
+                       progress; also at NPH = 1, FINE_W = 4 and NPH = 8, FINE_W = 6
+   chain_4_m8,         master and four modules from cold, crystals alternating at
+   chain_4_m16         ±100 ppm, 200 ps RMS jitter, seeds 1 to 3: whole chain locked
+                       under 200 periods, lock against the model, every module under
+                       250 ps RMS and 1 ns peak over 4,000 periods from its own lock,
+                       every hop checked as in cal_sweep, up_rx_en_o under 15 % after
+                       calibration at M = 16, with up_rx_en_o and dn_rx_en_o reported
+                       during and after calibration; chain_4 is chain_4_m16 at seed 1
+   chain_8             eight modules, 32 active phases (PHASE_CFG.BASE = 4·i): every
+                       module locks, STATUS.SEQ equals the master's sequence in three
+                       frames, every valley within 1 ns of g·T/32 over 48 periods,
+                       32 distinct phases in order in every period
+   respread_8_3        phase count 8 to 3 on two modules of four phases (one module at
+                       NPH = 8) in sawtooth mode: N changes at the commanded sequence
+                       in every module, every carrier steps by exactly T >> 6 per
+                       period and lands on round(g·T/N), no two active carriers share
+                       or swap an offset, the change completes within 32 periods, and
+                       every pulse is within one fine step of its command with every
+                       edge against the model
+   respread_3_8        3 to 8 in triangle mode with the same checks, the added phases
+                       starting in period k_a + D
+   respread_2_16_15    2 to 16 and, one frame later, 16 to 15 on the modules holding
+                       g = 0 to 3 and 12 to 15 (0 to 7 and 8 to 15 at NPH = 8), with
+                       the same checks and the starts at k_a + D + D_rest
+   respread_period     8 to 3 with the master's period one cycle longer from the next
+                       frame and P_NOM written to match: targets follow int(P), steps
+                       of T >> 6 of the period in force, the same checks
+   cmd_holdover        commands lost in holdover: an armed command applies at its
+                       sequence with CMD_APPLY only, a command never received is
+                       recovered from the active count at the next boundary with
+                       CMD_APPLY and CMD_LATE, and a sequence jump during the loss
+                       drops the pending command with CMD_DROP before the jump
+                       frame's own command applies at its sequence
+   sawtooth_start      first pulse after every start (at lock and after GATE_EN is
+                       set again), in sawtooth mode and in triangle mode with the
+                       nominal rise inside MINP: within one fine step of the command
+   range_pulses_100k,  every edge against the model at 100 kHz (M = 8) and 2 MHz
+   range_pulses_2m     (M = 16), triangle and sawtooth, random dead times and minimum
+                       pulse, duties at both clamps with both clamps taken, no
+                       overlap, no on-time under two coarse steps; also at NPH = 1,
+                       FINE_W = 4 and NPH = 8, FINE_W = 6
+   catchup_step        the master's carrier moved back by 1.5 periods during LOS, so
+                       the step of the returning frame leaves the next valley in the
+                       past: the dropped periods produce no edges, every step falls
+                       while the gates are forced off, and the edges after the new
+                       lock match the model
+   ==================  ================================================================
 
 4 Targets
 =========
@@ -154,8 +193,8 @@ below. The measured figures are in the README.
      - sys/holdover_16
    * - phase count 8 to 3 within 32 periods, pulses within one fine step
      - make test
-     - unit/planner respread_8_to_3 (slew and start period); the pulses of a
-       re-spread are not checked at the system level yet
+     - sys/respread_8_3, also sys/respread_3_8, sys/respread_2_16_15 and
+       sys/respread_period, and unit/planner respread_8_to_3
    * - link front end on under 15 % at 1 MHz, M = 16
      - make test
      - sys/rx_on_time
@@ -168,8 +207,7 @@ below. The measured figures are in the README.
 5 Not yet covered
 =================
 
-The pulses of a re-spread are not checked at the system level, and the
-four-hop chain misses its targets (the README lists the figures). Formal
+The four-hop chain misses its targets (the README lists the figures). Formal
 proofs are set up but not yet run in CI, and no equivalence proof of the
 surviving mutants has landed. The sign-off flow (placement and routing,
 equivalence of the routed netlist, gate-level simulation) is not run.
