@@ -27,35 +27,35 @@ module vp_timebase_tb
     output logic [7:0] fine_w_o
 );
 
-  coarse_t  coarse;
-  period_t  p_cur;
-  ref_rec_t rec;
-  time_t    zf_last;
-  seq_t     seq;
+  coarse_t        coarse;
+  period_t        p_cur;
+  ref_rec_t       rec;
+  time_t          zf_last;
+  seq_t           seq;
   logic     [7:0] pidx;
-  logic     boundary;
+  logic           boundary;
 
   vp_timebase u_dut (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .test_en_i (1'b0),
-      .frame_m_i (frame_m_i),
-      .p_stage_i (period_t'(p_stage_i)),
-      .step_i    (step_i),
-      .step_val_i(stime_t'(step_val_i)),
-      .seq_load_i(1'b0),
-      .seq_val_i ('0),
-      .seq_ref_i ('0),
-      .coarse_o  (coarse),
-      .p_cur_o   (p_cur),
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_en_i  (1'b0),
+      .frame_m_i  (frame_m_i),
+      .p_stage_i  (period_t'(p_stage_i)),
+      .step_i     (step_i),
+      .step_val_i (stime_t'(step_val_i)),
+      .seq_load_i (1'b0),
+      .seq_val_i  ('0),
+      .seq_ref_i  ('0),
+      .coarse_o   (coarse),
+      .p_cur_o    (p_cur),
       .rec_valid_o(rec_valid_o),
-      .rec_o     (rec),
-      .valley_o  (valley_o),
-      .boundary_o(boundary),
-      .zf_last_o (zf_last),
-      .seq_o     (seq),
-      .pidx_o    (pidx),
-      .catchup_o (catchup_o)
+      .rec_o      (rec),
+      .valley_o   (valley_o),
+      .boundary_o (boundary),
+      .zf_last_o  (zf_last),
+      .seq_o      (seq),
+      .pidx_o     (pidx),
+      .catchup_o  (catchup_o)
   );
 
   assign coarse_o       = 32'(coarse);
