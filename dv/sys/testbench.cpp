@@ -65,10 +65,13 @@ double Bench::wait_lock(double limit_periods) {
     env.run_cycles(*dut, 200);
     if (std::getenv("VP_TRACE")) {
       const uint32_t st = status();
-      std::printf("  poll cycle %lld dut %s stepped %u seq %u err %d cap_seq %u ev 0x%05x | model %s\n",
+      std::printf("  poll cycle %lld dut %s stepped %u seq %u err %d integ %d y %d cap_seq %u ev 0x%05x | model %s"
+                  " integ %lld y %d\n",
                   static_cast<long long>(dut->coarse()), state_name(st & 7), (st >> 4) & 1, (st >> 16) & 0xFF,
-                  static_cast<int32_t>(env.read(*dut, reg::kPhaseErr)), env.read(*dut, reg::kCapSeq) & 0xFF,
-                  env.read(*dut, reg::kEvent), state_name(dut->model->state()));
+                  static_cast<int32_t>(env.read(*dut, reg::kPhaseErr)), static_cast<int32_t>(env.read(*dut, reg::kInteg)),
+                  static_cast<int32_t>(env.read(*dut, reg::kFreqEst) << 14) >> 14, env.read(*dut, reg::kCapSeq) & 0xFF,
+                  env.read(*dut, reg::kEvent), state_name(dut->model->state()),
+                  static_cast<long long>(dut->model->integ()), dut->model->freq_est());
     }
     if (status() & 0x8) return static_cast<double>(env.now_fs() - start) / period_fs();
   }
