@@ -375,11 +375,14 @@ takes the frame's sequence for that boundary. After the step, windows run as
 in TRACK with the receiver held on.
 
 The frame accepted in the first window after that phase step takes the
-frequency step (section 6.3). Its phase error is the drift of one frame, so
-the step adds that drift to I and also steps the phase. If the first window
-misses instead, the block waits for a step again, and the next CRC-valid SYNC
-frame takes a new phase step. Calibration of the hop below starts with the
-frequency step (section 12.3).
+frequency step (section 6.3). Its phase error e_full less e_last (defined
+below) is the drift D of one frame, so the step adds D/M to I and moves the
+phase by D. If the first window misses instead, the block waits for a step
+again, and the next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED
+is set by the frequency step, and calibration of the hop below starts with it
+(section 12.3). The frame accepted in the first window after a frequency step
+takes a re-step, which removes the drift that the old period word still adds
+before the new one applies, d·D/M in the model of section 6.2.
 
 Every later accepted frame in ACQUIRE drives the loop with the acquire gains,
 whether CORR_VALID is set or not, because a correction that lacks a hop delay
@@ -387,9 +390,12 @@ is a constant that shifts the phase but not the frequency. The frame takes a
 re-step instead, when its CORR_VALID differs from that of the frame that took
 the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step has no loop
 update and moves the carrier by e_full − e_last only, where e_last is the
-e_full of the last loop update (0 when a phase or frequency step came after
+e_full of the last loop update (0 when a phase step came after
 it), so the loop keeps its own phase error and the frequency error that this
-error carries. The second rule takes out a correction that
+error carries. A frame that meets the threshold right after a re-step on the
+threshold takes a frequency step instead, because an error that returns in
+the next frame is a frequency error and not a jump of the correction. The
+threshold rule takes out a correction that
 changes by a hop delay while CORR_VALID stays clear, which happens when the
 hop above an upstream module completes its calibration before the hops below
 it. A small change of the correction stays below the threshold and is removed
@@ -397,15 +403,20 @@ by the loop.
 
 Only updates of frames with CORR_VALID set count toward LOCK_COUNT, and a
 step, a re-step, a miss and an update with \|e\| ≥ LOCK_THRESH restart the
-count. The first LOCK_COUNT updates in TRACK after lock hand the gains over.
-Update h of them (h = 0, 1, ...) uses the acquire gains divided by 2^(h+1),
+count. The first 12 updates in TRACK after lock hand the gains over. Update h
+of them (h = 0 to 11) uses the acquire gains divided by 2^(1 + floor(h/4)),
 and later updates use the track gains (section 6.1). The loop so keeps
-pulling in the frequency for a few frames after lock while its gains step
-down, and the integrator carries little noise into the track gains.
+pulling in the frequency for 12 frames after lock while its gains step down,
+and the integrator carries little noise into the track gains. A lock count
+of a few frames cannot tell a frequency error of a few ppm from the noise of
+the phase error, and the track gains alone would take some 40 frames to
+remove it.
 
-FREQ_SETTLED is set by the second acquire update after the frequency step. It
-is cleared when a phase step is taken from ACQUIRE before the step or from
-LOS, and on entry to LOS or OFF. A re-step leaves it unchanged.
+FREQ_SETTLED is cleared when a phase step is taken from ACQUIRE before the
+step or from LOS, and on entry to LOS or OFF. A re-step leaves it unchanged.
+The frequency step leaves y within about 35 ppm RMS at the end of a four-hop
+chain at M = 16 (two frames of timestamp noise over one frame), which is
+accurate enough for the turnaround of a hop calibration (section 12.4).
 
 5.4 Sequence tracking
 ---------------------
@@ -462,10 +473,12 @@ because I_MAX is 31 bits. y is the frequency estimate I / P_NOM with an LSB of
 
 The acquire gains apply in ACQUIRE and in the hand-over updates of section
 5.3, the track gains in the rest of TRACK. L is the gain normalization of
-section 6.2, and c is h + 1 in hand-over update h and 0 otherwise. The
-frequency step runs steps 1 to 9 with KI.MANT = 2^17, S_i = 17 + L_M and
-term_p = 0, where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256), so I grows
-by e·2^(24 − L_M) and P becomes P_NOM + I. A phase step and a re-step run
+section 6.2, and c is 1 + floor(h/4) in hand-over update h and 0 otherwise. The
+frequency step runs steps 1 to 9 with e = e_full − e_last saturated to 18
+bits, KI.MANT = R(M) = round(2^(17 + L_M) / M), S_i = 17 + L_M and term_p = 0,
+where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so grows by e/M
+within one part in 2^17, and P becomes P_NOM + I. R(M) lies in
+2^17 .. 2^18 − 1 and is a constant table over M. A phase step and a re-step run
 steps 1 to 3 only. No step loads the capture registers. A window without
 update in TRACK or HOLDOVER, and every window in LOS, sets P = P_NOM + I and
 leaves I and y unchanged, and so does a miss in ACQUIRE after the step. The
@@ -495,8 +508,9 @@ u_(k−q−1) and M − r periods on u_(k−q):
    u_k     = I_(k+1) + Kp·e_k
    e_(k+1) = e_k − r·(u_(k−q−1) − δ) − (M − r)·(u_(k−q) − δ)
 
-A frame reported after the next local boundary has q = 1, and every frame
-that the rule on M of section 16 allows has d ≤ M + ceil(1064 / T_cycles).
+A frame reported after the next local boundary has q ≥ 1, and every frame
+that the rules on M of section 16 allow has d ≤ M + ceil(1064 / T_cycles),
+which gives q ≤ 2.
 The delay d depends on the arrival offset A, which grows along the chain, so
 the servo divides its gains by 2^L, the power of two above M + n:
 
@@ -512,14 +526,16 @@ KP.MANT·2^-(KP.SHIFT + c)·M / 2^L, between 1/(2·(1 + d/M)) and 1/(1 + d/M) of
 the register value, and it falls as the delay grows. The verification plan's
 dlsim script builds the state-space form of this model.
 
-Gains are bounded as follows, where Kp_r = KP.MANT·2^-KP.SHIFT and
-Ki_r = KI.MANT·2^-KI.SHIFT are the register values before normalization.
-Every closed-loop pole must lie inside the unit circle for every M, every
-d ≤ M + ceil(1064 / T_cycles) with T_cycles from 240 to 4,800, and both
-choices of L. Acquire gains must keep the largest pole at or below 0.99 over
-that range. Track gains must keep the two slowest poles at or above 0.9 at
-M = 8 and M = 16 with d ≤ 10, which sets the loop bandwidth that filters the
-edge jitter. The reset gains give the poles listed below.
+Gains are bounded as follows, where Kp_r = KP.MANT·2^-KP.SHIFT and Ki_r =
+KI.MANT·2^-KI.SHIFT are the register values before normalization. Every
+closed-loop pole must lie inside the unit circle for every M with M·T_cycles ≥
+2,048, every d ≤ M + ceil(1064 / T_cycles) with T_cycles from 240 to 4,800,
+and both choices of L. Acquire gains must keep the largest pole at or below
+0.99 over that range. The hand-over gains are the acquire gains divided by 2
+to 8, which keeps every pole inside the unit circle. Track gains must keep the
+two slowest poles at or above 0.9 at M = 8 and M = 16 with d ≤ 10, which sets
+the loop bandwidth that filters the edge jitter. The reset gains give the
+poles listed below.
 
 .. table:: Pole magnitudes of the reset gains
 
@@ -531,13 +547,16 @@ edge jitter. The reset gains give the poles listed below.
    16    9, 10   5   0.66 .. 0.69  0.94 .. 0.96
    16    17, 18  6   0.88          0.98
    256   3, 4    9   0.70          0.95
-   5     9, 10   4   0.96 .. 0.98  0.97
+   9     10, 14  5   0.86 .. 0.92  0.97
+   1     2       2   0.96          0.97
    ====  ======  ==  ============  ============
 
-The last row is the worst case of the range, 2 MHz with M = 5 and a frame
-reported nearly one frame late. Over the whole range the largest acquire pole
-is 0.982 and the largest track pole 0.991. The update that follows a re-step
-sees only the drift of one frame, and the frequency step removes the
+The row for M = 9 is 2 MHz with a frame reported up to one frame late, and the
+last row is the worst case of the range, M = 1 at 100 kHz with the frame
+reported after the next boundary. Over the whole range the largest acquire
+pole is 0.962, computed for T_cycles from 240 to 4,800 in steps of 16 with
+every M up to 40 and M = 48, 64, 128 and 256. The update that follows a re-
+step sees only the drift of one frame, and the frequency step removes the
 frequency error of the first frame in one update, so the acquire loop starts
 from errors of a few fine steps.
 
@@ -547,17 +566,21 @@ from errors of a few fine steps.
 The step is computed from the full 32-bit e_full of steps 1 to 3, never from
 the saturated e. The reference carrier and every time derived from it move by
 e_full fine steps and the fraction of Z is kept, or by e_full − e_last for a
-re-step (section 5.3). A phase step and a re-step leave I, P and y unchanged.
-The frequency step also stages the I, P and y of section 6.1, which the time
-base takes at its next reference commit point as any other update.
+re-step and a frequency step (section 5.3). A phase step and a re-step leave
+I, P and y unchanged. The frequency step also stages the I, P and y of section
+6.1, which the time base takes at its next reference commit point as any other
+update.
 A negative step can leave the next valley in the past. The time base then
 advances period by period, at most one period every two cycles, until the next
 valley lies in the future, and these periods produce no gate edges. They are
 reported like other periods, so a boundary passed in the catch-up gets its
 window, because its frame is still to come. This happens when a frame is
 reported after the next local boundary at the end of a long chain. The
-arrival offset A becomes c_f, or c_f + e_last after a re-step, which is the
-old A minus the step.
+arrival offset A becomes c_f, or c_f + e_last after a re-step or a frequency
+step, which is the old A minus the step. Windows are started after the step,
+from times that include it. A boundary that passed between the report and
+the step gets its window with its moved time, so its prediction is unchanged
+in absolute time as well.
 
 7 Time base and carriers
 ========================
@@ -872,8 +895,8 @@ The first run starts in the cycle after the first frequency step after reset
 (section 5.3), unless a run is already in progress. Its first exchange
 follows the next forwarded SYNC frame, and exchanges answered before the
 responder's FREQ_SETTLED are repeated as unsettled, so every hop of a chain
-started together calibrates in parallel from the second acquire update of
-its responder on. Every later run starts on
+started together calibrates in parallel from the frequency step of its
+responder on. Every later run starts on
 CAL_CTRL.START or repeats a failed run as described below, and a START
 written during a run is ignored. LOG2, RETRY and
 TIMEOUT are sampled when a run starts, so a write to CAL_CTRL during a run
@@ -1078,7 +1101,7 @@ given as expressions.
    0x024   GUARD         RW      [15:0] receiver wake-up lead in cycles. Reset 96
    0x028   HOLDOVER      RW      [7:0] HOLDOVER_LIMIT, 1..255. Reset 32
    0x02C   LOCK          RW      [15:0] LOCK_THRESH in fine steps, [19:16] LOCK_COUNT.
-                                 Reset 2^FINE_W / 2 and 4
+                                 Reset 3·2^FINE_W / 4 and 4
    0x030   KP_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x20000, 17
    0x034   KI_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x20000, 19
    0x038   KP_TRK        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x31EB8, 20
@@ -1116,14 +1139,14 @@ given as expressions.
    0x0E4   EVENT_EN      RW      interrupt enables. Reset 0
    ======  ============  ======  ========================================================
 
-The gain registers hold values per 2^L periods, which the servo normalizes
-by the delay of each frame (section 6.2), so one pair of gains serves every M
-and every position in a chain. The reset acquire pair (Kp_r = 1, Ki_r = 1/4)
-places the loop poles at 0.58 to 0.69 per frame at M = 8 and M = 16 and
-keeps them at or below 0.982 over the supported range. The reset track pair
-(Kp_r = 0.195, Ki_r = 0.005) gives the per-period gains of 0.00609 and
-0.000156 at M = 16 with a frame reported within 15 periods of its boundary,
-and places the two slow poles at 0.94 to 0.96 per frame at M = 8 and M = 16.
+The gain registers hold values per 2^L periods, which the servo normalizes by
+the delay of each frame (section 6.2), so one pair of gains serves every M and
+every position in a chain. The reset acquire pair (Kp_r = 1, Ki_r = 1/4)
+places the loop poles at 0.58 to 0.69 per frame at M = 8 and M = 16 and keeps
+them at or below 0.962 over the supported range. The reset track pair (Kp_r =
+0.195, Ki_r = 0.005) gives the per-period gains of 0.00609 and 0.000156 at M =
+16 with a frame reported within 15 periods of its boundary, and places the two
+slow poles at 0.94 to 0.96 per frame at M = 8 and M = 16.
 
 13.3 Events
 -----------
@@ -1241,7 +1264,8 @@ resource is listed below.
    write of FAULT while the input is      the latch stays set
    still high
    clearing CTRL.EN during a servo        the update is abandoned and the state goes
-   update                                 to OFF
+   update                                 to OFF. An abandoned frequency step is not
+                                          taken and starts no calibration run
    write of a gain, I_MAX, P_NOM or       the update in progress may use the old or
    RECIP during a servo update            the new value of each field; the next
                                           update uses the new values
@@ -1286,8 +1310,11 @@ The fixed latencies and the programming limits are collected below.
                                                          σ_e, must not restart the
                                                          lock count or cause re-steps
    M·T > leading-edge chain latency + W                  frames arrive in their frame
-   M·T > 1,000 cycles                                    the servo finishes between
-                                                         frames
+   M·T ≥ 2,048 cycles                                    the servo finishes and a
+                                                         calibration request fits
+                                                         between frames, and the
+                                                         loop stays in the range
+                                                         of section 6.2
    M·T ≥ 2,048 cycles in a chain of two or more modules  a calibration request fits
                                                          between forwarded frames
                                                          (section 12.3)
@@ -1295,6 +1322,8 @@ The fixed latencies and the programming limits are collected below.
    LOCK_COUNT ≥ 1                                        lock is reachable
    ====================================================  ============================
 
-With the reset WIN.W and LOCK_THRESH the rule on W allows M·T up to 57,344
-cycles (119 µs), which is M = 11 at 100 kHz and M = 238 at 2 MHz. A larger M
+With the reset WIN.W and LOCK_THRESH the rule on W allows M·T up to 53,248
+cycles (111 µs), which is M = 11 at 100 kHz and M = 221 at 2 MHz. The reset
+LOCK_THRESH (24 fine steps at FINE_W = 5) meets its rule at the end of a
+four-hop chain, where σ_e is about 400 ps. A larger M
 needs a wider WIN.W. The reset gains need no change for any M (section 6.2).
