@@ -41,14 +41,17 @@ module vp_forwarder
   // ===========================================================================
 
   // A frame waits at most for one calibration request, so its residence stays
-  // under 1,400 cycles, far below 2^RES_W fine steps at every FINE_W
+  // under 1,400 cycles, below 2^RES_W fine steps at every FINE_W
   localparam int unsigned RES_W = MT_SHORT_W;
   localparam int unsigned CORR_SHIFT = CORR_FRAC - FINE_W;
   localparam int unsigned BASE_W = CORR_W + 1;
-  localparam int unsigned TOTAL_W = MT_RESULT_W + 1;
+  // The converted residence is a few hundred thousand units, so the sum is
+  // kept no wider than the field needs
+  localparam int unsigned TOTAL_W = CORR_W + 3;
 
-  // Cycles from the cycle that takes the residence to the launch
-  localparam int unsigned LAUNCH_LEAD = RES_W + 4;
+  // Cycles from the cycle that takes the residence to the launch, which
+  // launches a frame reported in cycle r at r + 23
+  localparam int unsigned LAUNCH_LEAD = 22;
   localparam time_t LEAD_TIME = time_t'(LAUNCH_LEAD) << FINE_W;
 
   // The timestamp is taken at the centre of its fine step
@@ -315,6 +318,9 @@ module vp_forwarder
   `VP_ASSERT(ReadyHeld_A, (fwd_q.state inside {FWD_MUL, FWD_MASTER, FWD_SEND}) |-> tx_ready, clk_i,
              rst_ni)
   `VP_ASSERT(ResidenceFits_A, operand_load |-> res_fits, clk_i, rst_ni)
+  `VP_ASSERT(ConvertedFits_A, (fwd_q.state == FWD_MASTER) && mt_rsp_i.done |-> ($signed
+                              (mt_rsp_i.result) == MT_RESULT_W'($signed(TOTAL_W'(mt_rsp_i.result))
+                              )), clk_i, rst_ni)
   `VP_ASSERT(ConversionFirst_A, (fwd_q.state == FWD_WAIT) && tx_ready |-> mt_rsp_i.grant, clk_i,
              rst_ni)
   `VP_ASSERT(ConversionInTime_A, (fwd_q.state == FWD_SEND) |-> $past(mt_rsp_i.done), clk_i, rst_ni)

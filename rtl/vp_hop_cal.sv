@@ -71,8 +71,9 @@ module vp_hop_cal
   localparam int unsigned TURN_W = MT_SHORT_W;
   localparam int unsigned HOLD_W = $clog2(CAL_HOLD_CYCLES + 1);
 
-  // Cycles from the cycle that takes the turnaround to the launch
-  localparam int unsigned LAUNCH_LEAD = TURN_W + 3;
+  // Cycles from the cycle that takes the turnaround to the launch, which
+  // answers a request reported in cycle r at r + 22
+  localparam int unsigned LAUNCH_LEAD = 21;
   localparam time_t LEAD_TIME = time_t'(LAUNCH_LEAD) << FINE_W;
 
   // Timestamps are taken at the centre of their fine step, half a step of
@@ -92,8 +93,7 @@ module vp_hop_cal
     CAL_TAKE   = 4'd5,
     CAL_LOAD   = 4'd6,
     CAL_MUL    = 4'd7,
-    CAL_ROUND  = 4'd8,
-    CAL_FINISH = 4'd9
+    CAL_FINISH = 4'd8
   } cal_state_e;
 
   typedef enum logic [1:0] {
@@ -114,7 +114,6 @@ module vp_hop_cal
     logic [TIMEOUT_W-1:0] timeout;
     logic [EXCH_W-1:0]    exch;
     logic [RETRY_W-1:0]   retries;
-    logic [TIMEOUT_W-1:0] timer;
     logic                 rtt_ok;
     logic                 have_good;
     logic                 ended;
@@ -138,6 +137,9 @@ module vp_hop_cal
   req_t                         req_q;
   logic                         req_gate_en;
   logic                         req_clk;
+  logic                         timer_gate_en;
+  logic                         timer_clk;
+  logic        [ TIMEOUT_W-1:0] timer_q;
 
   logic                         start;
   logic                         resp_seen;
@@ -148,7 +150,6 @@ module vp_hop_cal
   logic                         exch_fail;
   logic        [    EXCH_W-1:0] exch_last;
   logic                         sum_take;
-  mt_result_t                   round_half;
   logic signed [    DIFF_W-1:0] hop_shifted;
 
   // Exchange and run data, in flops without reset that each run loads first
@@ -165,7 +166,7 @@ module vp_hop_cal
       (cfg_i.cal_start || (freq_settled_i && !req_q.auto_done));
 
   // Response checks
-  assign resp_seen = (req_q.state == CAL_WAIT) && (req_q.timer != '0) && dn_done_i;
+  assign resp_seen = (req_q.state == CAL_WAIT) && (timer_q != '0) && dn_done_i;
   assign resp_valid = dn_result_i.crc_ok && dn_result_i.code_ok && dn_result_i.ts_ok;
   assign resp_match = resp_valid && (dn_result_i.frame.ftype == FT_CAL_RESP) &&
       (dn_result_i.frame.seq == req_q.tag);
@@ -173,23 +174,22 @@ module vp_hop_cal
   assign rtt_fits = (rtt_full[TIME_W-1:RTT_W] == '0);
 
   // A timed-out, corrupted or impossible response costs a retry
-  assign exch_fail = ((req_q.state == CAL_WAIT) && (req_q.timer == '0)) ||
+  assign exch_fail = ((req_q.state == CAL_WAIT) && (timer_q == '0)) ||
       (resp_seen && !resp_valid) || ((req_q.state == CAL_TAKE) && !req_q.rtt_ok);
 
   assign exch_last = EXCH_W'((1 << req_q.log2) - 1);
   assign sum_take = (req_q.state == CAL_TAKE) && req_q.rtt_ok;
 
-  // Round-trip sum in master time, with half a step per exchange for t4
+  // Round-trip sum in master time, with half a step per exchange for t4 and
+  // half the divisor, so that the hop delay is rounded to the nearest unit
   always_comb begin
     req_mt_req_o        = '0;
     req_mt_req_o.req    = (req_q.state == CAL_MUL);
     req_mt_req_o.x      = MT_LONG_W'(sum_rtt_q);
     req_mt_req_o.y      = freq_q;
-    req_mt_req_o.offset = HALF_STEP <<< req_q.log2;
+    req_mt_req_o.offset = (HALF_STEP + 1'b1) <<< req_q.log2;
   end
 
-  // Half of the divisor, so that the hop delay is rounded to the nearest unit
-  assign round_half  = mt_result_t'(1) <<< req_q.log2;
   assign hop_shifted = diff_q >>> ({1'b0, req_q.log2} + 1'b1);
 
   always_ff @(posedge req_clk) begin
@@ -215,9 +215,6 @@ module vp_hop_cal
     end
     if ((req_q.state == CAL_MUL) && req_mt_rsp_i.done) begin
       diff_q <= req_mt_rsp_i.result - DIFF_W'(sum_turn_q);
-    end
-    if (req_q.state == CAL_ROUND) begin
-      diff_q <= diff_q + round_half;
     end
   end
 
@@ -249,15 +246,12 @@ module vp_hop_cal
       CAL_LAUNCH: begin
         if (cal_launch_i) begin
           req_d.state = CAL_WAIT;
-          req_d.timer = req_q.timeout;
         end
       end
 
       CAL_WAIT: begin
         if (resp_seen && resp_match) begin
           req_d.state = CAL_RTT;
-        end else begin
-          req_d.timer = req_q.timer - 1'b1;
         end
       end
 
@@ -285,12 +279,8 @@ module vp_hop_cal
       // The conversion may wait for the forwarder and the responder
       CAL_MUL: begin
         if (req_mt_rsp_i.done) begin
-          req_d.state = CAL_ROUND;
+          req_d.state = CAL_FINISH;
         end
-      end
-
-      CAL_ROUND: begin
-        req_d.state = CAL_FINISH;
       end
 
       CAL_FINISH: begin
@@ -334,8 +324,11 @@ module vp_hop_cal
   localparam int unsigned REQ_DATA_FLOPS = 2 * TIME_W + RTT_W + CORR_W + SUM_RTT_W + SUM_TURN_W + FREQ_W +
       DIFF_W;
 
+  // While a response is awaited only the timer runs, so a run that repeats at
+  // the end of a chain costs little
   assign req_gate_en = start || (freq_settled_i && !req_q.auto_done) ||
-      !(req_q.state inside {CAL_IDLE, CAL_LAUNCH}) || cal_launch_i || req_q.ev_done ||
+      !(req_q.state inside {CAL_IDLE, CAL_LAUNCH, CAL_WAIT}) || cal_launch_i ||
+      ((req_q.state == CAL_WAIT) && (dn_done_i || (timer_q == '0))) || req_q.ev_done ||
       req_q.ev_fail;
 
   vp_clock_gate #(
@@ -352,6 +345,28 @@ module vp_hop_cal
       req_q <= '0;
     end else begin
       req_q <= req_d;
+    end
+  end
+
+  // Response timer
+  assign timer_gate_en = (req_q.state == CAL_WAIT) || cal_launch_i;
+
+  vp_clock_gate #(
+      .FLOPS(TIMEOUT_W)
+  ) u_timer_gate (
+      .clk_i    (clk_i),
+      .en_i     (timer_gate_en),
+      .test_en_i(test_en_i),
+      .clk_o    (timer_clk)
+  );
+
+  always_ff @(posedge timer_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+    end else if (cal_launch_i) begin
+      timer_q <= req_q.timeout;
+    end else if (timer_q != '0) begin
+      timer_q <= timer_q - 1'b1;
     end
   end
 
@@ -567,7 +582,7 @@ module vp_hop_cal
   end
 
   assign cal_state_legal = req_q.state inside {CAL_IDLE, CAL_ISSUE, CAL_LAUNCH, CAL_WAIT,
-      CAL_RTT, CAL_TAKE, CAL_LOAD, CAL_MUL, CAL_ROUND, CAL_FINISH};
+      CAL_RTT, CAL_TAKE, CAL_LOAD, CAL_MUL, CAL_FINISH};
   assign exch_open = req_q.state inside {CAL_ISSUE, CAL_LAUNCH, CAL_WAIT, CAL_RTT, CAL_TAKE};
   assign turn_fits = (turn_full[TIME_W-1:TURN_W] == '0);
   assign req_seen = up_done_i && up_result_i.crc_ok && (up_result_i.frame.ftype == FT_CAL_REQ);

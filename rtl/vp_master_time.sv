@@ -34,6 +34,7 @@ module vp_master_time
   localparam int unsigned DROP = 28 - CORR_SHIFT;
   localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned STEP_W = $clog2(LONG_W + 1);
+  localparam int unsigned LOW_W = RESULT_W / 2;
 
   localparam logic [STEP_W-1:0] SHORT_LAST = STEP_W'(SHORT_W - 1);
   localparam logic [STEP_W-1:0] LONG_LAST = STEP_W'(LONG_W - 1);
@@ -44,7 +45,9 @@ module vp_master_time
 
   typedef struct packed {
     logic              busy;
+    logic              align;
     logic              final_step;
+    logic              long_op;
     logic [PORT_W-1:0] owner;
     logic [STEP_W-1:0] step;
     logic [PORTS-1:0]  done;
@@ -54,35 +57,41 @@ module vp_master_time
   // Signals
   // ===========================================================================
 
-  ctl_t                                   ctl_d;
-  ctl_t                                   ctl_q;
-  logic                                   gate_en;
-  logic                                   clk_gated;
+  ctl_t                                         ctl_d;
+  ctl_t                                         ctl_q;
+  logic                                         gate_en;
+  logic                                         clk_gated;
 
-  logic        [   PORTS-1:0]             req;
-  logic        [   PORTS-1:0][LONG_W-1:0] x;
-  logic        [   PORTS-1:0][FREQ_W-1:0] y;
-  mt_result_t  [   PORTS-1:0]             offset;
-  logic        [   PORTS-1:0]             free;
-  logic        [   PORTS-1:0]             grant;
-  logic                                   start;
-  logic        [  PORT_W-1:0]             start_port;
-  logic                                   owner_long;
-  logic                                   last_step;
+  logic        [         PORTS-1:0]             req;
+  logic        [         PORTS-1:0][LONG_W-1:0] x;
+  logic        [         PORTS-1:0][FREQ_W-1:0] y;
+  mt_result_t  [         PORTS-1:0]             offset;
+  logic        [         PORTS-1:0]             free;
+  logic        [         PORTS-1:0]             grant;
+  logic                                         start;
+  logic        [        PORT_W-1:0]             start_port;
+  logic                                         last_step;
+  logic                                         multiply;
 
   // Operands and product, in data flops without reset that every job loads
-  logic        [  LONG_W-1:0]             x_q;
-  logic signed [  FREQ_W-1:0]             y_q;
-  mt_result_t                             offset_q;
-  logic        [  PROD_W-1:0]             prod_q;
-  mt_result_t                             result_q;
+  logic        [        LONG_W-1:0]             x_q;
+  logic signed [        FREQ_W-1:0]             y_q;
+  mt_result_t                                   offset_q;
+  mt_result_t                                   base_q;
+  logic        [         LOW_W-1:0]             low_q;
+  logic                                         carry_q;
+  logic        [RESULT_W-LOW_W-1:0]             high_inv_q;
+  mt_result_t                                   dropped;
+  logic        [           LOW_W:0]             low_sum;
+  logic        [        PROD_W-1:0]             prod_q;
+  mt_result_t                                   result_q;
 
-  logic signed [   ACC_W-1:0]             acc_next;
-  logic signed [  PROD_W-1:0]             product;
-  logic signed [RESULT_W-1:0]             scaled;
-  logic signed [RESULT_W-1:0]             dropped;
-  logic                                   round_bit;
-  logic signed [RESULT_W-1:0]             result_d;
+  logic signed [         ACC_W-1:0]             acc_next;
+  logic signed [        PROD_W-1:0]             product;
+  logic signed [      RESULT_W-1:0]             scaled;
+  logic signed [        PROD_W-1:0]             short_product;
+  logic signed [        PROD_W-1:0]             long_product;
+  mt_result_t                                   result_d;
 
   // ===========================================================================
   // Grant
@@ -114,8 +123,8 @@ module vp_master_time
 
   assign start = |grant;
 
-  assign owner_long = LONG[ctl_q.owner];
-  assign last_step = ctl_q.step == (owner_long ? LONG_LAST : SHORT_LAST);
+  assign multiply = ctl_q.busy && !ctl_q.align && !ctl_q.final_step;
+  assign last_step = ctl_q.step == (ctl_q.long_op ? LONG_LAST : SHORT_LAST);
 
   // ===========================================================================
   // Shift-add product, low bit of the operand first
@@ -124,16 +133,22 @@ module vp_master_time
   assign acc_next = $signed(prod_q[PROD_W-1-:ACC_W]) + (prod_q[0] ? ACC_W'(y_q) : ACC_W'(0));
 
   // A short operand leaves its product in the top bits
-  assign product = owner_long ? $signed(prod_q) : PROD_W'($signed(prod_q[PROD_W-1-:SHORT_PROD_W]));
+  assign product = ctl_q.long_op ? long_product : short_product;
 
   // ===========================================================================
   // Result: x scaled to correction units, minus the rounded product, plus offset
   // ===========================================================================
 
+  // The scaled operand and the offset are added in the first step. The rounded
+  // product is then subtracted over two cycles, low half first, because one
+  // adder of the full width does not fit a cycle after the alignment select.
   assign scaled = RESULT_W'({x_q, {CORR_SHIFT{1'b0}}});
+  assign short_product = PROD_W'($signed(prod_q[PROD_W-1-:SHORT_PROD_W]));
+  assign long_product = $signed(prod_q);
   assign dropped = RESULT_W'(product >>> DROP);
-  assign round_bit = product[DROP-1];
-  assign result_d = scaled - dropped - RESULT_W'(round_bit) + offset_q;
+  assign low_sum = {1'b0, base_q[LOW_W-1:0]} + {1'b0, ~dropped[LOW_W-1:0]} +
+      (LOW_W + 1)'(!product[DROP-1]);
+  assign result_d = {base_q[RESULT_W-1:LOW_W] + high_inv_q + (RESULT_W - LOW_W)'(carry_q), low_q};
 
   always_ff @(posedge clk_gated) begin
     if (start) begin
@@ -141,8 +156,16 @@ module vp_master_time
       y_q      <= y[start_port];
       offset_q <= offset[start_port];
       prod_q   <= PROD_W'(x[start_port]);
-    end else if (ctl_q.busy && !ctl_q.final_step) begin
+    end else if (multiply) begin
       prod_q <= {acc_next[ACC_W-1], acc_next, prod_q[LONG_W-1:1]};
+    end
+    if (multiply && (ctl_q.step == '0)) begin
+      base_q <= scaled + offset_q;
+    end
+    if (ctl_q.align) begin
+      low_q      <= low_sum[LOW_W-1:0];
+      carry_q    <= low_sum[LOW_W];
+      high_inv_q <= ~dropped[RESULT_W-1:LOW_W];
     end
     if (ctl_q.final_step) begin
       result_q <= result_d;
@@ -161,16 +184,21 @@ module vp_master_time
       ctl_d.busy              = 1'b0;
       ctl_d.final_step        = 1'b0;
       ctl_d.done[ctl_q.owner] = 1'b1;
+    end else if (ctl_q.align) begin
+      ctl_d.align      = 1'b0;
+      ctl_d.final_step = 1'b1;
     end else if (ctl_q.busy) begin
       ctl_d.step = ctl_q.step + 1'b1;
       if (last_step) begin
-        ctl_d.final_step = 1'b1;
+        ctl_d.align = 1'b1;
       end
     end
 
     if (start) begin
       ctl_d.busy       = 1'b1;
+      ctl_d.align      = 1'b0;
       ctl_d.final_step = 1'b0;
+      ctl_d.long_op    = LONG[start_port];
       ctl_d.owner      = start_port;
       ctl_d.step       = '0;
     end
@@ -179,7 +207,7 @@ module vp_master_time
   assign gate_en = ctl_q.busy || (|req) || (|ctl_q.done);
 
   vp_clock_gate #(
-      .FLOPS($bits(ctl_t) + LONG_W + FREQ_W + 2 * RESULT_W + PROD_W)
+      .FLOPS($bits(ctl_t) + LONG_W + FREQ_W + 4 * RESULT_W + 1 + PROD_W)
   ) u_clock_gate (
       .clk_i    (clk_i),
       .en_i     (gate_en),
@@ -224,7 +252,7 @@ module vp_master_time
   `VP_ASSERT(OneDone_A, $onehot0(ctl_q.done), clk_i, rst_ni)
   `VP_ASSERT(ShortFits_A, start && !LONG[start_port] |-> (x[start_port][LONG_W-1:SHORT_W] == '0),
              clk_i, rst_ni)
-  `VP_ASSERT(ProductExact_A, ctl_q.final_step |-> product_exact, clk_i, rst_ni)
+  `VP_ASSERT(ProductExact_A, ctl_q.align |-> product_exact, clk_i, rst_ni)
   `VP_ASSERT(OnlyLastAbandoned_A, abandon |-> ctl_q.owner == PORT_W'(PORTS - 1), clk_i, rst_ni)
   `VP_ASSERT(GateHolds_A, !gate_en |-> ctl_d == ctl_q, clk_i, rst_ni)
   `VP_COVER(Abandoned_C, abandon, clk_i, rst_ni)

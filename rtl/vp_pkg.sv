@@ -282,7 +282,7 @@ package vp_pkg;
   // A long operand is a calibration run's round-trip sum, of up to 128
   // exchanges within a 16-bit time-out each
   localparam int unsigned MT_FREQ_W = 18;
-  localparam int unsigned MT_SHORT_W = 18;
+  localparam int unsigned MT_SHORT_W = 17;
   localparam int unsigned MT_LONG_W = 16 + FINE_W + 7;
   localparam int unsigned MT_RESULT_W = MT_LONG_W + CORR_FRAC - FINE_W + 2;
 
