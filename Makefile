@@ -17,6 +17,10 @@ BUILD_COMBOS := 1_4 1_5 1_6 4_4 4_5 4_6 8_4 8_5 8_6
 UNIT_TESTS ?= $(notdir $(wildcard dv/unit/*))
 SYS_TESTS  ?=
 
+# More sources of the system testbench, such as -F formal/sim_bind.f for the
+# formal properties bound into their units
+SYS_EXTRA  ?=
+
 # Runs of the system test list, NAME:SEED, one per listed seed (seed SEED
 # where a line lists none), or every test of SYS_TESTS at seed SEED
 SYS_RUNS   := $(if $(SYS_TESTS),$(addsuffix :$(SEED),$(SYS_TESTS)),$(shell \
@@ -92,7 +96,7 @@ sys-run:
 $(BUILD)/sys/Vsys: FORCE
 	@mkdir -p $(BUILD)/sys
 	$(VERILATOR) $(VFLAGS) $(DEFS) --vpi -Mdir $(BUILD)/sys \
-	  -o Vsys -F dv/sys/sys.f > $(BUILD)/sys/build.log 2>&1 \
+	  -o Vsys -F dv/sys/sys.f $(SYS_EXTRA) > $(BUILD)/sys/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/sys/build.log; exit 1)
 
 # =============================================================================
@@ -237,17 +241,17 @@ unit-sim:
 FORMAL_SBY   := $(wildcard formal/*.sby)
 FORMAL_PROPS := $(wildcard formal/vp_*_props.sv)
 
-.PHONY: coverage formal formal-task formal-lint
+.PHONY: coverage formal formal-task formal-lint formal-link-sim
 
-# Line and branch coverage of every testbench on the CI seed, reported
-# against the target without failing
+# Line and branch coverage of every testbench on the CI seed, checked
+# against the target and the test plan's cover points
 coverage:
 	python3 dv/coverage/coverage.py --build $(BUILD)/coverage --nph $(NPH) \
 	  --fine-w $(FINE_W) --seed $(SEED) --jobs $(JOBS)
 
 # Every task of every proof, the files side by side. A task that does not
 # pass fails the target.
-formal: formal-lint
+formal: formal-lint formal-link-sim
 	@mkdir -p $(BUILD)/formal
 	@pids=""; \
 	for f in $(FORMAL_SBY); do \
@@ -263,12 +267,28 @@ formal: formal-lint
 	test $$fail -eq 0
 
 # One task of one proof, SBY=<file name without .sby> TASK=<task>, as CI
-# runs them side by side. Only a pass exits 0.
+# runs them side by side. Each task gets a folder of its own, because tasks
+# of one file under one prefix share a status database. Only a pass exits 0.
 formal-task:
 	$(if $(SBY),,$(error SBY must name a file of formal/ without .sby))
-	@mkdir -p $(BUILD)/formal
-	sby -f --prefix $(BUILD)/formal/$(SBY) formal/$(SBY).sby $(TASK)
-	@grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$(SBY)_$(TASK)/logfile.txt
+	$(if $(TASK),,$(error TASK must name a task of formal/$(SBY).sby))
+	@mkdir -p $(BUILD)/formal/$(SBY)-$(TASK)
+	sby -f --prefix $(BUILD)/formal/$(SBY)-$(TASK)/$(SBY) formal/$(SBY).sby $(TASK)
+	@grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$(SBY)-$(TASK)/$(SBY)_$(TASK)/logfile.txt
+
+# The link proof's harness in simulation, its properties as concurrent
+# assertions, offered random well-formed frames
+LINK_SIM_FILES := rtl/vp_pkg.sv rtl/vp_sync.sv rtl/vp_crc16.sv rtl/vp_link_tx.sv \
+                  rtl/vp_link_rx.sv formal/vp_clock_gate_fv.sv formal/vp_fv_reset.sv \
+                  formal/vp_link_props.sv formal/vp_link_fv.sv formal/vp_link_sim.sv
+
+formal-link-sim:
+	@mkdir -p $(BUILD)/link_sim
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	  +define+VP_NPH=1 +define+VP_FINE_W=4 +define+VP_NO_SVA $(LINK_SIM_FILES) \
+	  --top-module vp_link_sim -Mdir $(BUILD)/link_sim -o sim -j $(JOBS) \
+	  > $(BUILD)/link_sim/build.log 2>&1 || (tail -40 $(BUILD)/link_sim/build.log; exit 1)
+	$(BUILD)/link_sim/sim +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # The simulation form of the properties, linted as the units are
 formal-lint:

@@ -23,7 +23,12 @@ testbench is not strictly blind to it; its model follows section 10 of the
 specification.
 
 Every test is self-checking, runs on fixed seeds with assertions enabled and
-from a random initial state, and ends on a cycle watchdog. ``make test`` runs
+from a random initial state, and ends on a cycle watchdog. A few system tests
+also run on a build with the formal property modules bound into their units
+(``formal/sim_bind.f``), which checks the properties as concurrent assertions
+and changes the random initial values of the flops that are not reset.
+Coverage fails when a cover point is neither hit nor excluded with its
+reason. ``make test`` runs
 them all at the shipped build. CI also runs the unit tests at NPH = 1 with
 FINE_W = 4 and NPH = 8 with FINE_W = 6, and a subset of the system tests at
 those builds.
@@ -100,6 +105,12 @@ chain of modules. They are listed below with the targets they measure.
    reset_mid           reset alone in mid-traffic, gate outputs in reset (S1), an APB
                        access and a duty beat in the first cycle after reset
    rx_on_time          receiver enabled under 15 % of the time at 1 MHz, M = 16
+   enabled_flops       share of flops with an enabled clock per cycle (section 1.3)
+                       at 1 MHz, M = 16, locked and tracking, every local phase
+                       active, one duty beat per phase per period, over 32 frames:
+                       under 5 %; also at NPH = 8, FINE_W = 6. The flop counts come
+                       from the FLOPS parameters and the table that the flop count
+                       check keeps equal to synthesis
    track_from_lock     carrier-zero error over the first 4,000 periods after lock,
                        seeds 1 to 5: under 250 ps RMS and 1 ns peak
    range_100k_m1,      one module at the smallest and largest M that section 16 allows
@@ -200,14 +211,17 @@ below. The measured figures are in the README.
      - sys/rx_on_time
    * - under 5 % of flops clocked per cycle outside carrier counters and link
        samplers
-     - make test, make synth
-     - every system test reports the gated share; the flop count comes from
-       make synth
+     - make test
+     - sys/enabled_flops; the flop counts are checked against synthesis by
+       dv/power/flop_check.py (make flop-check)
 
 5 Not yet covered
 =================
 
-The four-hop chain misses its targets (the README lists the figures). Formal
-proofs are set up but not yet run in CI, and no equivalence proof of the
-surviving mutants has landed. The sign-off flow (placement and routing,
+The four-hop chain misses its targets (the README lists the figures). The planner's
+formal proof reaches its first plan only, and the rounding of the targets is
+proved for the phase counts 2 and 8 only (formal/README.rst). Six cover points
+wait for a directed test and are excluded with that reason (hop calibration
+tag mismatch, start while busy and overlapping runs, a register write in the
+cycle of a capture or an event, a late window). The sign-off flow (placement and routing,
 equivalence of the routed netlist, gate-level simulation) is not run.

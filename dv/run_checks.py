@@ -2,12 +2,14 @@
 # =============================================================================
 # run_checks.py : runs the per-landing checks and counts the results
 # =============================================================================
-"""Runs lint, unit and system tests, elaboration and mutants as separate
-checks, in parallel, and prints one line per check and a closing count.
+"""Runs lint, unit and system tests, elaboration, coverage, every formal
+proof task, the flop count check and the mutants with their equivalence
+proofs as separate checks, in parallel, longest first, and prints one line
+per check, the time of each group and a closing count.
 
-A check that cannot run (missing tool, build error, time-out) fails. A check
-named in dv/known_issues.txt is reported as a known issue and does not count
-as a failure, whatever its outcome.
+A check that cannot run (missing tool, build error, time-out, undecided
+proof) fails. A check named in dv/known_issues.txt is reported as a known
+issue and does not count as a failure, whatever its outcome.
 """
 
 import argparse
@@ -34,6 +36,9 @@ SYS_SIDE_BUILDS = {(1, 4): ["lock_cold_m16", "pulses", "cal_sweep",
                             "range_pulses_2m", "sawtooth_start"]}
 UNIT_SIDE_COMBOS = [(1, 4), (8, 6)]
 PROOF_TIMEOUT = 1500
+
+# System tests also run with the formal properties bound into their units
+PROPS_TESTS = ["lock_cold_m16", "pulses", "no_overlap", "reset_mid", "los", "chain_2"]
 FORMAL_TIMEOUT = 1500
 
 
@@ -66,9 +71,13 @@ def unparsed(line, log):
 
 # Expected seconds of a check by the start of its name, longest first, for
 # checks without a time recorded in the build folder
-EXPECTED = [("coverage", 900), ("flops-", 120), ("formal-planner", 900), ("formal-", 300), ("proof-", 240),
-            ("sys-chain", 300), ("sys-long", 240), ("mutant-", 150), ("sys-", 90),
-            ("unit-", 90), ("elab-", 30), ("lint-", 20)]
+EXPECTED = [("coverage", 900), ("formal-gate_out-prove_nph4", 600),
+            ("formal-respread-prove_target", 300), ("formal-link-prove", 330),
+            ("formal-planner-bmc_nph4", 320), ("sys-chain", 300), ("props-chain", 300),
+            ("formal-respread-prove_slew", 240), ("sys-long", 240), ("proof-", 200),
+            ("formal-gate_out-prove", 200), ("mutant-", 150), ("formal-planner", 120),
+            ("flops-", 120), ("sys-", 90), ("props-", 90), ("unit-", 90), ("formal-", 60),
+            ("elab-", 30), ("lint-", 20)]
 
 
 def expected_time(name, recorded):
@@ -233,6 +242,18 @@ def main():
                                                      "FINE_W=%d" % f, "SEED=%d" % seed],
                                         logs / (name + ".log"), 1200)))
 
+    # System tests on a build with the formal properties bound into their
+    # units, which changes the power-up values of the flops that are not reset
+    for test in PROPS_TESTS:
+        n, f = DEFAULT
+        name = "props-%s-%d-%d" % (test, n, f)
+        sub = build / ("p%d%d" % (n, f))
+        sys_builds[name] = (n, f, "props")
+        checks.append((name, lambda sub=sub, n=n, f=f, test=test, name=name:
+                       make("sys-run", sub, ["SYS_TESTS=" + test, "NPH=%d" % n,
+                                         "FINE_W=%d" % f, "SEED=1"],
+                            logs / (name + ".log"), 1200)))
+
     # Flops kept by synthesis against the clock gates' FLOPS parameters and
     # the power test's table, at each system build
     for n, f in [DEFAULT] + list(SYS_SIDE_BUILDS):
@@ -249,12 +270,14 @@ def main():
                                                   logs / "sim-unit-servo.log", 900)))
 
     # Line and branch coverage of every testbench against the target
-    checks.append(("coverage", lambda: make("coverage", build / "cov", ["JOBS=2"],
+    checks.append(("coverage", lambda: make("coverage", build / "cov", ["JOBS=4"],
                                             logs / "coverage.log", 1800)))
 
     # Formal proofs, every task of every file a check of its own
     checks.append(("formal-lint", lambda: make("formal-lint", build, [],
                                                logs / "formal-lint.log", 300)))
+    checks.append(("formal-link-sim", lambda: make("formal-link-sim", build, [],
+                                                   logs / "formal-link-sim.log", 900)))
     for sby in sorted((ROOT / "formal").glob("*.sby")):
         tasks = sby_tasks(sby)
         if not tasks:
@@ -326,11 +349,15 @@ def main():
     # test waits for its own
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pre = {}
-        for (n, f) in sorted(set(sys_builds[name] for name, _ in checks if name in sys_builds)):
-            sub = build / ("s%d%d" % (n, f))
-            pre[(n, f)] = pool.submit(make, str(sub / "sys" / "Vsys"), sub,
-                                      ["NPH=%d" % n, "FINE_W=%d" % f],
-                                      logs / ("sysbuild-%d-%d.log" % (n, f)), 1200)
+        for key in sorted(set(sys_builds[name] for name, _ in checks if name in sys_builds)):
+            n, f = key[:2]
+            props = len(key) > 2
+            sub = build / (("p%d%d" if props else "s%d%d") % (n, f))
+            extra = ["SYS_EXTRA=-F formal/sim_bind.f"] if props else []
+            pre[key] = pool.submit(make, str(sub / "sys" / "Vsys"), sub,
+                                   ["NPH=%d" % n, "FINE_W=%d" % f] + extra,
+                                   logs / ("sysbuild-%s-%d-%d.log"
+                                           % ("props" if props else "sys", n, f)), 1200)
 
         def after_build(func, name):
             if name in sys_builds:

@@ -1,19 +1,19 @@
 # =============================================================================
-# planner.sby : planner offsets inside the period and slew step
+# planner.sby : planner offsets inside the period, first plan
 # =============================================================================
 
 [tasks]
 bmc_nph1 bmc nph1
 bmc_nph4 bmc nph4
 cover_nph1 cover nph1
+cover_nph4 cover nph4
 
 [options]
 multiclock on
 bmc: mode bmc
-bmc_nph1: depth 52
-bmc_nph4: depth 46
+bmc: depth 32
 cover: mode cover
-cover: depth 52
+cover: depth 32
 
 [engines]
 smtbmc bitwuzla

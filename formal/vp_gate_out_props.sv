@@ -208,8 +208,9 @@ module vp_gate_out_props
   logic           reset_ports;
   logic [NPH-1:0] forced_ports;
 
+  // The edge counts are read only with a push
   assign contract_ok = ((push_i & (push_i - 1'b1)) == '0) &&
-      (int'(push_high_count_i) <= HIGH_EDGES) && (&push_ok);
+      ((push_i == '0) || (int'(push_high_count_i) <= HIGH_EDGES)) && (&push_ok);
   assign ports_match = (gate_strobe_i == strobe_q) && (gate_level_i == level_q) &&
       (gate_fine_i == fine_q);
   assign event_match = (events_i[EV_ILOCK] == |drop) &&
@@ -285,8 +286,11 @@ module vp_gate_out_props
   c_flush_pending :
   cover property (@(posedge clk_i) rst_ni && force_i[0] && (count_q[1] != '0));
 `else
+  // Left out where the system testbench binds the properties
+`ifndef VP_PROPS_BOUND
   m_push_contract :
   assert property (@(posedge clk_i) disable iff (!rst_ni) contract_ok);
+`endif
 
   a_edges_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ports_match);

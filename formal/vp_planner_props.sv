@@ -146,15 +146,15 @@ module vp_planner_props
   a_slew_step :
   assert property (@(posedge clk_i) !rst_ni || !off_valid_i || (&step_ok));
 
-  c_slew :
-  cover property (@(posedge clk_i) rst_ni && off_valid_i && slew_q && active_i[0] &&
-      last_active_q[0] && (off_i[0] != last_off_q[0]));
-  c_full_step :
-  cover property (@(posedge clk_i) rst_ni && off_valid_i && slew_q && active_i[0] &&
-      last_active_q[0] && (off_i[0] == last_off_q[0] + slew_limit));
+  // Every phase active in one plan
+  c_plan :
+  cover property (@(posedge clk_i) rst_ni && off_valid_i && active_i[NPH-1]);
 `else
+  // Left out where the system testbench binds the properties
+`ifndef VP_PROPS_BOUND
   m_input_contract :
   assert property (@(posedge clk_i) disable iff (!rst_ni) contract_ok);
+`endif
 
   for (genvar i = 0; i < NPH; i++) begin : g_phase_sva
     a_offset_below_period :

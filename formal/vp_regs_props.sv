@@ -207,8 +207,11 @@ module vp_regs_props
   c_readback :
   cover property (@(posedge clk_i) rst_ni && readback && (word == word_t'('h054 >> WORD_LSB)));
 `else
+  // Left out where the system testbench binds the properties
+`ifndef VP_PROPS_BOUND
   m_apb_protocol :
   assert property (@(posedge clk_i) disable iff (!rst_ni) protocol_ok);
+`endif
 
   a_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |=> !pready_i);

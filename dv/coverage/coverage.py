@@ -5,8 +5,9 @@
 """Builds every unit testbench and the system testbench with line and user
 coverage, runs them on the CI seed, merges the data and prints the line and
 branch figures of each RTL file against the target. Exclusions are read from
-exclusions.txt next to this script. Falling short of the target is reported
-and does not fail the run.
+exclusions.txt next to this script. The run fails when the figures fall short
+of the target, when a cover point is neither hit nor excluded, and when a
+testbench does not build or a run writes no coverage data.
 """
 
 import argparse
@@ -173,7 +174,7 @@ def excluded_lines(name, rules):
             whole = True
         elif scope == "sva":
             lines |= sva_lines(name)
-        else:
+        elif not scope.startswith("cover:"):
             lines |= spans(scope, 0)
     return whole, lines
 
@@ -197,7 +198,15 @@ def compiled_sources(out):
     return names
 
 
-def report(points, rules, target, out):
+def excluded_cover(name, label, rules):
+    """Reason of the exclusion of one cover point, or None."""
+    for pattern, scope, reason in rules:
+        if fnmatch.fnmatch(name, pattern) and scope == "cover:" + label:
+            return reason
+    return None
+
+
+def report(points, rules, target, out, problems):
     files = defaultdict(lambda: {"lines": defaultdict(int), "branches": {}, "users": {}})
     for (name, kind, line, column, comment, span), count in points.items():
         entry = files[name]
@@ -254,6 +263,13 @@ def report(points, rules, target, out):
              for (line, comment), count in files[name]["users"].items() if not count]
     users = sum(len(files[name]["users"]) for name in files)
     print("Cover points hit: %d of %d" % (users - len(unhit), users))
+    for name, line, comment in unhit:
+        reason = excluded_cover(name, comment, rules)
+        if reason:
+            print("Cover point excluded: %s:%d %s (%s)" % (name, line, comment, reason))
+        else:
+            print("Cover point not hit: %s:%d %s" % (name, line, comment))
+            problems.append("cover point %s in %s is not hit" % (comment, name))
     with open(out / "report.txt", "w") as text:
         for name, line, comment in unhit:
             text.write("cover point not hit: %s:%d %s\n" % (name, line, comment))
@@ -282,6 +298,7 @@ def main():
     out = (ROOT / args.build).resolve()
     out.mkdir(parents=True, exist_ok=True)
     rules = read_exclusions()
+    problems = []
     for tool in ("verilator", "verilator_coverage"):
         if shutil.which(tool) is None:
             sys.exit("%s is not on PATH" % tool)
@@ -299,24 +316,26 @@ def main():
                          UNIT_TIMEOUT))
         else:
             print("BUILD FAIL unit %s (log %s)" % (unit, folder / "build.log"))
+            problems.append("unit %s does not build" % unit)
 
     sys_list = ROOT / "dv" / "sys" / "tests.txt"
     if not args.no_sys and (ROOT / "dv" / "sys" / "sys.f").exists() and sys_list.exists():
         folder = out / "sys"
         if build("Vsys", ROOT / "dv" / "sys" / "sys.f", "vp_top", "vp_cov_snapshot", ["--vpi"],
                  folder, args):
-            # Each test at its first listed seed, or the CI seed
+            # Each test at its first listed seed, or the CI seed. The self
+            # tests check the testbench's own models and build no RTL.
             for line in sys_list.read_text().splitlines():
                 words = line.split("#", 1)[0].split()
-                if words:
+                if words and not words[0].startswith("selftest_"):
                     test = words[0]
                     seed = words[1] if len(words) > 1 else str(args.seed)
                     runs.append(("sys " + test, folder / "obj" / "Vsys",
                                  ["--test", test, "--seed", seed],
                                  folder / ("run_" + test), SYS_TIMEOUT))
         else:
-            print("BUILD FAIL system testbench, measured without it (log %s)"
-                  % (folder / "build.log"))
+            print("BUILD FAIL system testbench (log %s)" % (folder / "build.log"))
+            problems.append("the system testbench does not build")
 
     # Runs in parallel
     data = []
@@ -328,6 +347,8 @@ def main():
             code, found = job.result()
             state = "PASS" if code == 0 else "FAIL (exit %d)" % code
             print("%s %s%s" % (state, name, "" if found else " (wrote no coverage data)"))
+            if not found:
+                problems.append("%s wrote no coverage data" % name)
             if found:
                 fixed = folder / "coverage_repo.dat"
                 normalize(found, fixed)
@@ -348,8 +369,12 @@ def main():
     print()
     print("Coverage at NPH=%d FINE_W=%d, seed %d, %d runs" % (args.nph, args.fine_w, args.seed,
                                                              len(data)))
-    if not report(read_points(merged), rules, args.target, out):
+    if not report(read_points(merged), rules, args.target, out, problems):
         print("coverage below target")
+        problems.append("line or branch coverage below target")
+    for problem in problems:
+        print("FAIL " + problem)
+    if problems:
         return 1
     print("Annotated sources in %s, took %d s" % (os.path.relpath(out / "annotated", ROOT),
                                                     time.time() - start))

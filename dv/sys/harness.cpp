@@ -262,6 +262,7 @@ void Dut::find_gates() {
     gate_flops_.push_back(static_cast<unsigned>(v.value.integer));
     gate_scopes.push_back(scope.substr(name.size() + 1));
     gate_flop_counts.push_back(static_cast<unsigned>(v.value.integer));
+    gate_enabled_cycles.push_back(0);
     gated_total += v.value.integer;
   }
   gated_cells = static_cast<unsigned>(gate_handles_.size());
@@ -274,7 +275,10 @@ void Dut::count_gates() {
     s_vpi_value v;
     v.format = vpiIntVal;
     vpi_get_value(static_cast<vpiHandle>(gate_handles_[i]), &v);
-    if (v.value.integer & 1) enabled += gate_flops_[i];
+    if (v.value.integer & 1) {
+      enabled += gate_flops_[i];
+      ++gate_enabled_cycles[i];
+    }
   }
   gated_enabled += enabled;
   ++gated_samples;

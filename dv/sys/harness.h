@@ -267,6 +267,7 @@ class Dut {
   unsigned gated_cells = 0;
   std::vector<std::string> gate_scopes;  // scope of each clock gate, below the module
   std::vector<unsigned> gate_flop_counts;
+  std::vector<int64_t> gate_enabled_cycles;  // cycles in which each gate was enabled
   unsigned reset_value_errors = 0;
   std::vector<std::function<void(Dut&)>> per_cycle;
 

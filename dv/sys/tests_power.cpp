@@ -2,6 +2,7 @@
 // tests_power.cpp : enabled flops per cycle and the clock gate list
 // =============================================================================
 #include <cstdio>
+#include <vector>
 
 #include "flop_table.h"
 #include "testbench.h"
@@ -67,6 +68,7 @@ void enabled_flops(Env& env) {
 
   const double enabled0 = d.gated_enabled;
   const int64_t samples0 = d.gated_samples;
+  const std::vector<int64_t> gate_cycles0 = d.gate_enabled_cycles;
   const int64_t beats_waiting0 = static_cast<int64_t>(d.beats_waiting());
   b.run_frames(32);
   d.per_cycle.clear();
@@ -82,6 +84,15 @@ void enabled_flops(Env& env) {
   report.figure("gated_share", 100 * enabled / (d.gated_total * samples), "%");
   report.figure("enabled_flop_share", 100 * share, "%");
   report.figure("duty_beats", beats, "beats");
+
+  // Enabled flops of each gate, as a share of the counted flops
+  for (size_t i = 0; i < d.gate_scopes.size(); ++i) {
+    const double cycles = static_cast<double>(d.gate_enabled_cycles[i] - gate_cycles0[i]);
+    report.info("%-44s %5u flops, enabled %6.2f %% of cycles, %5.3f %% of the count", d.gate_scopes[i].c_str(),
+                d.gate_flop_counts[i], 100 * cycles / samples, 100 * cycles * d.gate_flop_counts[i] / (counted * samples));
+  }
+  report.info("%-44s %5u flops, enabled 100.00 %% of cycles, %5.3f %% of the count", "free-running",
+              row->free_counted, 100.0 * row->free_counted / counted);
 
   CHECK(beats >= 32 * 16 * d.nph - d.nph, "only %u duty beats sent", beats);
   CHECK(static_cast<int64_t>(d.beats_waiting()) <= beats_waiting0 + static_cast<int64_t>(d.nph),

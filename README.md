@@ -61,7 +61,9 @@ are described in `tools/README.rst`.
 
 The checks run with `make ci`, which lints every build, runs the unit and
 system tests, the elaboration check, coverage, the servo testbench in the
-simulator and the mutants, and ends with a line `N passed, N failed`. Single
+simulator, every formal proof task, the flop count check against synthesis and
+the mutants with the equivalence proofs of those that survive, and ends with a
+line `N passed, N failed`. Single
 targets: `make lint`, `make test`, `make elab`, `make coverage`, `make synth`,
 `make test-sim`, `make formal` and `make model` (the protocol model, outside
 CI).
@@ -80,7 +82,7 @@ with ±100 ppm crystals and 200 ps RMS edge jitter) and by `make synth`.
 | Carrier-zero error, periods 1,500 to 4,000 after lock | 250 ps RMS, 1 ns peak | 92 ps RMS, 201 ps peak | sys/track_4000 |
 | Holdover error after 16 missed frames | under 1 ns | 252 ps peak | sys/holdover_16 |
 | Receiver front end enabled, 1 MHz, M = 16 | under 15 % | 13.7 % | sys/rx_on_time |
-| Gated flops clocked per cycle, 1 MHz, M = 16 | see below | 1.6 % of the gated flops | sys/rx_on_time |
+| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, 1 MHz, M = 16 | under 5 % | 4.41 % (NPH = 4), 7.27 % at NPH = 8, FINE_W = 6 (missed, see known issues) | sys/enabled_flops |
 | Fault input to gates off | 6 cycles | 3 cycles | sys/fault |
 | Second hop carrier-zero error (two modules) | 250 ps RMS | 124 ps RMS, 346 ps peak | sys/chain_2 |
 | Fourth hop carrier-zero error, 4,000 periods | 250 ps RMS, 1 ns peak | 277 ps RMS, 619 ps peak (missed, see known issues) | sys/chain_4 |
@@ -89,12 +91,11 @@ with ±100 ppm crystals and 200 ps RMS edge jitter) and by `make synth`.
 | Setup slack at 480 MHz, slow corner, vp_top | 0 ps or more | +1.4 ps (netlist timing with the estimated clock tree) | make synth |
 | Line and branch coverage of the RTL | 90 % | 93.5 % lines, 97.8 % branches | make coverage |
 
-Synthesis counts 8,998 flops in vp_top at the shipped build, 168 of them not
-behind a clock gate, among them the coarse counter and the line
-synchronizers. With the gated share of sys/rx_on_time, about 3.1 % of the flops
-outside the carrier counters and link samplers are clocked per cycle, under
-the 5 % target. This combined figure is computed by hand from the two
-reports, because no test computes it yet.
+The enabled-flop share counts every flop except those named in section 1.3 of
+the specification (8,920 of the 8,998 flops that synthesis keeps at the shipped
+build). A gated flop counts in each cycle in which its gate is enabled, and a
+free-running flop in every cycle. The test runs with every local phase active
+and one duty beat per phase per period.
 
 ## Known issues
 
@@ -127,16 +128,24 @@ are named in `dv/known_issues.txt` and do not fail CI.
 - The carrier does not take the catch-up flag of the time base. After a
   negative step it drops the stale periods instead, which is safe because the
   gates are off in ACQUIRE.
-- Formal proofs (`make formal`, SymbiYosys) of the gate outputs, the link,
-  the planner and the registers pass (ten tasks, about 40 minutes on eight
-  cores), but they are not in CI yet. The planner proof at NPH = 4 is bounded
-  at 46 steps and reaches only the first plan of each phase.
+- The planner's formal proof is bounded at 32 steps and reaches only its
+  first plan. The re-spread slew is proved on the planner's target unit for
+  every computation, and the rounding of the targets for the phase counts
+  2 and 8 only (formal/README.rst).
 - Five mutants survive their tests. M08, M13 and M15 are proved equivalent
-  at every build (`python3 dv/mutants/equiv/prove.py ID`), but CI does not
-  run the proofs yet. M09 is not equivalent at the planner's ports and needs a
-  planner test, and M28 needs a time base test with a changing step value.
-- Nine of the 41 cover points of the RTL are not hit (`make coverage` lists
-  them), although lines and branches are at 93.5 % and 97.8 %.
+  (`python3 dv/mutants/equiv/prove.py ID`), and CI runs those proofs at the
+  shipped build and at NPH = 1, FINE_W = 4 and NPH = 8, FINE_W = 6. M09 is not
+  equivalent at the planner's ports and needs a planner test, and M28 needs a
+  time base test with a changing step value.
+- Nine of the 41 cover points of the RTL are not hit. They are excluded with
+  their reasons in dv/coverage/exclusions.txt, six of them until a directed
+  test drives them.
+- The FLOPS parameters of 14 of the 24 clock gates count more flops than
+  synthesis keeps behind them (9,077 against 8,830 at the shipped build), so
+  the flop count check fails at every build it runs.
+- At NPH = 8 the enabled-flop share misses 5 %, because the modulator engine
+  and the gate queues clock the state of every phase whenever one phase
+  changes.
 - make pnr, the equivalence check of the routed netlist and the gate-level
   run from unknown values are not done.
 - vp_modulator.sv holds about 790 lines of logic, past the house limit of
