@@ -134,8 +134,17 @@ package vp_pkg;
     SJ_HOLD = 2'd3
   } servo_job_e;
 
+  // Gain shift added to the register shift, L + c (or L_M for a frequency step)
+  localparam int unsigned GAIN_ADJ_W = 5;
+
+  typedef logic [GAIN_ADJ_W-1:0] gain_adj_t;
+
   typedef struct packed {
     servo_job_e kind;
+    logic       fstep;
+    logic       restep;
+    logic       handover;
+    gain_adj_t  gain_adj;
     time_t      ts;
     corr_t      corr;
     time_t      ref_time;
@@ -144,6 +153,9 @@ package vp_pkg;
   } servo_req_t;
 
   typedef struct packed {
+    logic               stepped;
+    logic               fstep;
+    stime_t             step_val;
     stime_t             e_full;
     logic signed [31:0] integ;
     logic signed [17:0] freq_est;

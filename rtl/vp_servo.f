@@ -2,4 +2,5 @@
 vp_pkg.sv
 vp_clock_gate.sv
 vp_mult18.sv
+vp_frame_recip_rom.sv
 vp_servo.sv

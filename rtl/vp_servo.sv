@@ -48,8 +48,12 @@ module vp_servo
   localparam int unsigned CORR_SHIFT = 6;
   localparam int unsigned CORR_MUL_SHIFT = 22;
   localparam int unsigned CF_SHIFT = CORR_FRAC - FINE_W;
-  localparam logic signed [LOC_W-1:0] CF_ROUND = LOC_W'(1) <<< (CF_SHIFT - 1);
   localparam int unsigned FREQ_I_SHIFT = INTEG_W - FREQ_W;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned THRESH_W = 16;
+
+  // Frequency step: I grows by e / M, as a gain of R(M) shifted by 17 + L_M
+  localparam logic [SHIFT_W-1:0] FSTEP_SHIFT = SHIFT_W'(17);
 
   // ===========================================================================
   // Sequencer states
@@ -61,6 +65,7 @@ module vp_servo
     SV_CORR_PROD = 5'd2,
     SV_CORR_ADD  = 5'd3,
     SV_ERR       = 5'd4,
+    SV_CHECK     = 5'd17,
     SV_KI_MUL    = 5'd5,
     SV_KI_WAIT   = 5'd6,
     SV_KI_PROD   = 5'd7,
@@ -117,9 +122,10 @@ module vp_servo
   localparam int unsigned MUL_UPPER_W = 24;
   localparam int unsigned MUL_STAGE_FLOPS = MUL_P_W + MUL_UPPER_W + 1 + MUL_P_W + 2;
   localparam int unsigned MUL_FLOPS = MUL_A_W + MUL_B_W + 1 + MUL_STAGE_FLOPS;
-  localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 5;
-  localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6;
-  localparam int unsigned RESULT_FLOPS = TIME_W + INTEG_W + FREQ_W + PERIOD_W;
+  localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 7;
+  localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
+      GAIN_ADJ_W + 1;
+  localparam int unsigned RESULT_FLOPS = 4 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 4;
   localparam int unsigned GATED_FLOPS = MUL_FLOPS + SEQ_FLOPS + WORK_FLOPS + RESULT_FLOPS;
 
   servo_state_e state_d;
@@ -144,13 +150,59 @@ module vp_servo
   // Gain selection
   // ===========================================================================
 
-  servo_job_e kind_d;
-  servo_job_e kind_q;
-  gain_t      gain_i;
-  gain_t      gain_p;
+  servo_job_e               kind_d;
+  servo_job_e               kind_q;
+  logic                     fstep_q;
+  logic                     handover_q;
+  stime_t                   drift_q;
+  stime_t                   e_last_q;
+  logic                     big_prev_q;
+  logic                     restep_q;
+  gain_adj_t                adj_q;
+  gain_t                    gain_i;
+  gain_t                    gain_p;
+  logic       [MUL_A_W-1:0] fstep_mant;
 
-  assign gain_i = (kind_q == SJ_ACQ) ? cfg_i.ki_acq : cfg_i.ki_trk;
-  assign gain_p = (kind_q == SJ_ACQ) ? cfg_i.kp_acq : cfg_i.kp_trk;
+  vp_frame_recip_rom u_frame_recip (
+      .frame_m_i(cfg_i.frame_m),
+      .mant_o   (fstep_mant)
+  );
+
+  // L_M = ceil(log2 M), the bit length of M - 1, with code 0 as M = 256
+  logic [7:0] frame_m_less;
+  gain_adj_t frame_log2;
+
+  assign frame_m_less = cfg_i.frame_m - 1'b1;
+
+  always_comb begin
+    frame_log2 = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (frame_m_less[i]) begin
+        frame_log2 = gain_adj_t'(i + 1);
+      end
+    end
+    if (cfg_i.frame_m == '0) begin
+      frame_log2 = gain_adj_t'(8);
+    end
+  end
+
+  // The frequency step replaces the integral gain and has no proportional term
+  always_comb begin
+    gain_i = (kind_q == SJ_ACQ || handover_q) ? cfg_i.ki_acq : cfg_i.ki_trk;
+    gain_p = (kind_q == SJ_ACQ || handover_q) ? cfg_i.kp_acq : cfg_i.kp_trk;
+    if (fstep_q) begin
+      gain_i.mant  = fstep_mant;
+      gain_i.shift = FSTEP_SHIFT;
+      gain_p.mant  = '0;
+    end
+  end
+
+  // Register shift plus the normalization, saturated at 63
+  function automatic logic [SHIFT_W-1:0] shift_sum(logic [SHIFT_W-1:0] shift, gain_adj_t adj);
+    logic [SHIFT_W:0] sum;
+    sum = {1'b0, shift} + (SHIFT_W + 1)'(adj);
+    return sum[SHIFT_W] ? '1 : sum[SHIFT_W-1:0];
+  endfunction
 
   // ===========================================================================
   // Multiplier operands
@@ -190,7 +242,7 @@ module vp_servo
       SV_KI_MUL: begin
         mul_load = 1'b1;
         mul_a_d  = gain_i.mant;
-        mul_b_d  = saturate_err(err_q);
+        mul_b_d  = saturate_err(fstep_q ? drift_q : err_q);
       end
       SV_I_HIGH: begin
         mul_load = 1'b1;
@@ -246,9 +298,9 @@ module vp_servo
 
   always_ff @(posedge clk_gated) begin
     if (state_q == SV_KI_PROD) begin
-      shift_q <= gain_i.shift;
+      shift_q <= shift_sum(gain_i.shift, fstep_q ? frame_log2 : adj_q);
     end else if (state_q == SV_P_LOW) begin
-      shift_q <= gain_p.shift;
+      shift_q <= shift_sum(gain_p.shift, adj_q);
     end else if (state_q == SV_KP_HIGH) begin
       shift_q <= cfg_i.recip.shift;
     end
@@ -266,7 +318,8 @@ module vp_servo
   logic signed [ LOC_W-1:0] loc_rounded;
   logic signed [ LOC_W-1:0] cf_d;
 
-  assign loc_rounded = LOC_W'(corr_q) + LOC_W'(mul_p >>> CORR_MUL_SHIFT) + CF_ROUND;
+  // Rounded down, which cancels the half step of the truncated timestamp
+  assign loc_rounded = LOC_W'(corr_q) + LOC_W'(mul_p >>> CORR_MUL_SHIFT);
   assign cf_d = loc_rounded >>> CF_SHIFT;
 
   // ===========================================================================
@@ -368,6 +421,32 @@ module vp_servo
   end
 
   // ===========================================================================
+  // Re-step threshold
+  // ===========================================================================
+
+  // |e_full| >= 2 LOCK_THRESH, from the registered e_full. A negative error is
+  // taken through its complement, -e = ~e + 1.
+  logic [THRESH_W+1:0] step_thresh;
+  logic [  TIME_W-1:0] err_mag;
+  logic [THRESH_W+1:0] err_low;
+  logic                err_big;
+
+  assign step_thresh = {1'b0, cfg_i.lock_thresh, 1'b0};
+  assign err_mag = err_q[TIME_W-1] ? ~err_q : err_q;
+  assign err_low = {1'b0, err_mag[THRESH_W:0]} + (THRESH_W + 2)'(err_q[TIME_W-1]);
+  assign err_big = (err_mag[TIME_W-1:THRESH_W+1] != '0) || (err_low >= step_thresh);
+
+  // An acquire update over the threshold is a re-step, or a frequency step when
+  // the accepted frame before it was a re-step on the threshold too
+  logic to_restep;
+  logic to_fstep;
+
+  assign to_restep = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q && err_big &&
+      !big_prev_q;
+  assign to_fstep = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q && err_big &&
+      big_prev_q;
+
+  // ===========================================================================
   // Sequencer
   // ===========================================================================
 
@@ -381,28 +460,32 @@ module vp_servo
       end
       SV_CORR_WAIT: state_d = SV_CORR_PROD;
       SV_CORR_PROD: state_d = SV_CORR_ADD;
-      SV_CORR_ADD:  state_d = SV_ERR;
-      SV_ERR:       state_d = (kind_q == SJ_STEP) ? SV_FINISH : SV_KI_MUL;
-      SV_KI_MUL:    state_d = SV_KI_WAIT;
-      SV_KI_WAIT:   state_d = SV_KI_PROD;
-      SV_KI_PROD:   state_d = SV_KI_TERM;
-      SV_KI_TERM:   state_d = SV_I_LOW;
-      SV_I_LOW:     state_d = SV_I_HIGH;
-      SV_I_HIGH:    state_d = SV_I_CLAMP;
-      SV_I_CLAMP:   state_d = SV_P_LOW;
-      SV_P_LOW:     state_d = SV_P_HIGH;
-      SV_P_HIGH:    state_d = (kind_q == SJ_HOLD) ? SV_FINISH : SV_KP_LOW;
-      SV_KP_LOW:    state_d = SV_KP_HIGH;
-      SV_KP_HIGH:   state_d = SV_FINISH;
-      SV_FINISH:    state_d = SV_IDLE;
-      default:      state_d = SV_IDLE;
+      SV_CORR_ADD: state_d = SV_ERR;
+      SV_ERR:
+      state_d = (kind_q == SJ_ACQ || restep_q) ? SV_CHECK :
+                              (kind_q == SJ_STEP) ? SV_FINISH : SV_KI_MUL;
+      SV_CHECK: state_d = (kind_q == SJ_STEP || to_restep) ? SV_FINISH : SV_KI_MUL;
+      SV_KI_MUL: state_d = SV_KI_WAIT;
+      SV_KI_WAIT: state_d = SV_KI_PROD;
+      SV_KI_PROD: state_d = SV_KI_TERM;
+      SV_KI_TERM: state_d = SV_I_LOW;
+      SV_I_LOW: state_d = SV_I_HIGH;
+      SV_I_HIGH: state_d = SV_I_CLAMP;
+      SV_I_CLAMP: state_d = SV_P_LOW;
+      SV_P_LOW: state_d = SV_P_HIGH;
+      SV_P_HIGH: state_d = (kind_q == SJ_HOLD) ? SV_FINISH : SV_KP_LOW;
+      SV_KP_LOW: state_d = SV_KP_HIGH;
+      SV_KP_HIGH: state_d = SV_FINISH;
+      SV_FINISH: state_d = SV_IDLE;
+      default: state_d = SV_IDLE;
     endcase
     if (off_i) begin
       state_d = SV_IDLE;
     end
   end
 
-  assign kind_d = accept ? req_i.kind : kind_q;
+  // An acquire update with a large error becomes a re-step
+  assign kind_d = accept ? req_i.kind : to_restep ? SJ_STEP : kind_q;
 
   assign slice_en_d = state_d inside {SV_I_LOW, SV_I_HIGH, SV_P_LOW, SV_P_HIGH, SV_KP_LOW,
                                       SV_KP_HIGH};
@@ -422,9 +505,11 @@ module vp_servo
 
   always_ff @(posedge clk_gated) begin
     if (accept) begin
-      err_q  <= req_i.ts;
-      sub_q  <= req_i.ref_time;
+      err_q <= req_i.ts;
+      sub_q <= req_i.ref_time;
       corr_q <= req_i.corr;
+      adj_q <= req_i.gain_adj;
+      handover_q <= req_i.handover && (req_i.kind == SJ_TRK);
     end else if (state_q == SV_CORR_WAIT || state_q == SV_ERR) begin
       err_q <= err_diff;
     end
@@ -442,6 +527,11 @@ module vp_servo
       carry_q <= slice_sum[SLICE_W];
     end
 
+    // Drift since the last loop update, for re-steps and frequency steps
+    if (state_q == SV_CHECK) begin
+      drift_q <= err_q - e_last_q;
+    end
+
     if (accept) begin
       integ_new_q <= integ_q;
     end else if (state_q == SV_I_CLAMP) begin
@@ -454,8 +544,12 @@ module vp_servo
   // ===========================================================================
 
   stime_t  e_full_q;
+  stime_t  step_val_q;
+  logic    fstepped_q;
+  logic    thr_step_q;
   period_t period_q;
   logic    step_q;
+  logic    stepped_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,10 +557,18 @@ module vp_servo
       slice_en_q <= 1'b0;
       slice_high_q <= 1'b0;
       kind_q <= SJ_STEP;
+      fstep_q <= 1'b0;
+      stepped_q <= 1'b0;
       off_q <= 1'b1;
       done_q <= 1'b0;
       step_q <= 1'b0;
       e_full_q <= '0;
+      e_last_q <= '0;
+      step_val_q <= '0;
+      restep_q <= 1'b0;
+      fstepped_q <= 1'b0;
+      thr_step_q <= 1'b0;
+      big_prev_q <= 1'b0;
       integ_q <= '0;
       freq_q <= '0;
       period_q <= '0;
@@ -475,13 +577,25 @@ module vp_servo
       slice_en_q <= slice_en_d;
       slice_high_q <= slice_high_d;
       kind_q <= kind_d;
-      off_q <= off_i;
+      if (accept) begin
+        fstep_q <= req_i.fstep && (req_i.kind == SJ_ACQ);
+        restep_q <= req_i.restep && (req_i.kind == SJ_STEP);
+        thr_step_q <= 1'b0;
+      end else if (to_restep) begin
+        restep_q   <= 1'b1;
+        thr_step_q <= 1'b1;
+      end else if (to_fstep) begin
+        fstep_q <= 1'b1;
+      end
+      off_q  <= off_i;
       done_q <= 1'b0;
       step_q <= 1'b0;
 
       if (off_i) begin
-        integ_q  <= '0;
-        freq_q   <= '0;
+        integ_q <= '0;
+        freq_q <= '0;
+        e_last_q <= '0;
+        big_prev_q <= 1'b0;
         period_q <= cfg_i.p_nom;
       end else if (off_q) begin
         period_q <= cfg_i.p_nom;
@@ -490,9 +604,24 @@ module vp_servo
         if (kind_q != SJ_HOLD) begin
           e_full_q <= err_q;
         end
-        if (kind_q == SJ_STEP) begin
+
+        // Re-steps and frequency steps move by the drift only, so the loop
+        // keeps the error of its last update. A phase step leaves none.
+        step_val_q <= (restep_q || fstep_q) ? drift_q : err_q;
+        if (kind_q == SJ_STEP && !restep_q) begin
+          e_last_q <= '0;
+        end else if (kind_q inside {SJ_ACQ, SJ_TRK} && !fstep_q) begin
+          e_last_q <= err_q;
+        end
+        if (kind_q != SJ_HOLD) begin
+          big_prev_q <= thr_step_q;
+        end
+        stepped_q  <= (kind_q == SJ_STEP) || fstep_q;
+        fstepped_q <= fstep_q;
+        if (kind_q == SJ_STEP || fstep_q) begin
           step_q <= 1'b1;
-        end else begin
+        end
+        if (kind_q != SJ_STEP) begin
           integ_q  <= integ_new_q;
           period_q <= period_clamped;
         end
@@ -513,8 +642,11 @@ module vp_servo
   assign busy_o = (state_q != SV_IDLE);
   assign done_o = done_q;
   assign step_o = step_q;
-  assign step_val_o = e_full_q;
+  assign step_val_o = step_val_q;
 
+  assign res_o.stepped = stepped_q;
+  assign res_o.fstep = fstepped_q;
+  assign res_o.step_val = step_val_q;
   assign res_o.e_full = e_full_q;
   assign res_o.integ = integ_q;
   assign res_o.freq_est = freq_q;
@@ -531,12 +663,10 @@ module vp_servo
     req_i.corr_valid,
     cfg_i.en,
     cfg_i.gate_en,
-    cfg_i.frame_m,
     cfg_i.win,
     cfg_i.win_grow,
     cfg_i.guard,
     cfg_i.holdover_limit,
-    cfg_i.lock_thresh,
     cfg_i.lock_count,
     cfg_i.phase_base,
     cfg_i.mode,
@@ -570,7 +700,8 @@ module vp_servo
   `VP_ASSERT(ReqOnlyWhenIdle, req_valid_i |-> !busy_o, clk_i, rst_ni)
   `VP_ASSERT(DoneInTime, accept |-> ##[1:SERVO_MAX_CYCLES] (done_o || off_i), clk_i, rst_ni)
   `VP_ASSERT(DonePulse, done_o |=> !done_o, clk_i, rst_ni)
-  `VP_ASSERT(StepOnlyForStep, step_o |-> done_o && kind_q == SJ_STEP, clk_i, rst_ni)
+  `VP_ASSERT(StepOnlyForStep, step_o |-> done_o && (kind_q == SJ_STEP || fstep_q), clk_i, rst_ni)
+  `VP_ASSERT(FstepOnlyAcq, fstep_q && busy_o |-> kind_q == SJ_ACQ, clk_i, rst_ni)
   `VP_ASSERT(IntegInRange,
              state_q == SV_I_CLAMP |-> integ_clamped <= integ_max && integ_clamped >= integ_min,
              clk_i, rst_ni)

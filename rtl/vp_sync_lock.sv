@@ -1,5 +1,5 @@
 // =============================================================================
-// vp_sync_lock.sv : lock count and frequency settling
+// vp_sync_lock.sv : lock count of acquire updates
 // =============================================================================
 
 `include "vp_assert.svh"
@@ -18,13 +18,11 @@ module vp_sync_lock
     input logic   [ 3:0] count_i,
     input logic          lock_count_i,
 
-    // Restarts
+    // Restart
     input logic lock_clear_i,
-    input logic settle_clear_i,
 
     // Outcome
     output logic lock_o,
-    output logic settled_o,
     output logic busy_o
 );
 
@@ -33,7 +31,6 @@ module vp_sync_lock
   // ===========================================================================
 
   localparam int unsigned ERR_W = 24;
-  localparam int unsigned DIFF_W = ERR_W + 1;
   localparam int unsigned THRESH_W = 16;
   localparam int unsigned COUNT_W = 4;
 
@@ -42,52 +39,36 @@ module vp_sync_lock
   // ===========================================================================
 
   // Result stages
-  logic                       stage_err_q;
-  logic                       stage_err_d;
-  logic                       stage_lock_q;
-  logic                       stage_lock_d;
-  logic                       stage_settle_q;
-  logic                       stage_settle_d;
+  logic                  stage_err_q;
+  logic                  stage_err_d;
+  logic                  stage_lock_q;
+  logic                  stage_lock_d;
+  logic                  counts_q;
+  logic                  counts_d;
 
-  // Errors and magnitudes
-  stime_t                     err_q;
-  stime_t                     err_d;
-  stime_t                     err_prev_q;
-  stime_t                     err_prev_d;
-  logic        [THRESH_W-1:0] thresh_q;
-  logic        [THRESH_W-1:0] thresh_d;
-  logic        [   ERR_W-1:0] err_abs_q;
-  logic        [   ERR_W-1:0] err_abs_d;
-  logic                       err_big_q;
-  logic                       err_big_d;
-  logic signed [  DIFF_W-1:0] diff_q;
-  logic signed [  DIFF_W-1:0] diff_d;
-  logic        [  DIFF_W-1:0] diff_abs_q;
-  logic        [  DIFF_W-1:0] diff_abs_d;
-  logic                       diff_big_q;
-  logic                       diff_big_d;
+  // Error and magnitude
+  stime_t                err_q;
+  stime_t                err_d;
+  logic   [THRESH_W-1:0] thresh_q;
+  logic   [THRESH_W-1:0] thresh_d;
+  logic   [   ERR_W-1:0] err_abs_q;
+  logic   [   ERR_W-1:0] err_abs_d;
+  logic                  err_big_q;
+  logic                  err_big_d;
 
-  // Counts
-  logic        [ COUNT_W-1:0] lock_cnt_q;
-  logic        [ COUNT_W-1:0] lock_cnt_d;
-  logic        [ COUNT_W-1:0] settle_cnt_q;
-  logic        [ COUNT_W-1:0] settle_cnt_d;
-  logic                       have_prev_q;
-  logic                       have_prev_d;
-  logic                       lock_q;
-  logic                       lock_d;
-  logic                       settled_q;
-  logic                       settled_d;
+  // Count
+  logic   [ COUNT_W-1:0] lock_cnt_q;
+  logic   [ COUNT_W-1:0] lock_cnt_d;
+  logic                  lock_q;
+  logic                  lock_d;
 
   // Flop count behind the gate, for the power figures
   // verilog_format: off
   localparam int unsigned STAGE_FLOPS  = $bits(stage_err_q) + $bits(stage_lock_q) +
-                                         $bits(stage_settle_q);
-  localparam int unsigned ERR_FLOPS    = $bits(err_q) + $bits(err_prev_q) + $bits(thresh_q) +
-                                         $bits(err_abs_q) + $bits(err_big_q) + $bits(diff_q) +
-                                         $bits(diff_abs_q) + $bits(diff_big_q);
-  localparam int unsigned COUNT_FLOPS  = $bits(lock_cnt_q) + $bits(settle_cnt_q) +
-                                         $bits(have_prev_q) + $bits(lock_q) + $bits(settled_q);
+                                         $bits(counts_q);
+  localparam int unsigned ERR_FLOPS    = $bits(err_q) + $bits(thresh_q) + $bits(err_abs_q) +
+                                         $bits(err_big_q);
+  localparam int unsigned COUNT_FLOPS  = $bits(lock_cnt_q) + $bits(lock_q);
   localparam int unsigned GATED_FLOPS  = STAGE_FLOPS + ERR_FLOPS + COUNT_FLOPS;
   // verilog_format: on
 
@@ -96,29 +77,19 @@ module vp_sync_lock
   // ===========================================================================
 
   logic [ERR_W-1:0] err_small;
-  logic [ERR_W-1:0] prev_small;
   logic             err_wide;
-  logic             prev_wide;
   logic [COUNT_W:0] lock_cnt_inc;
-  logic [COUNT_W:0] settle_cnt_inc;
   logic             lock_ok;
-  logic             settle_ok;
 
   // Phase errors are judged on 24 bits, far beyond any window. A wider error
-  // is never small, and neither is a difference that involves one.
+  // is never small.
   assign err_wide = (err_q[TIME_W-1:ERR_W-1] != '0) && (err_q[TIME_W-1:ERR_W-1] != '1);
-  assign prev_wide = (err_prev_q[TIME_W-1:ERR_W-1] != '0) && (err_prev_q[TIME_W-1:ERR_W-1] != '1);
   assign err_small = err_q[ERR_W-1:0];
-  assign prev_small = err_prev_q[ERR_W-1:0];
 
-  // |e| < LOCK_THRESH and |e_k - e_(k-1)| < LOCK_THRESH from registered magnitudes
+  // |e| < LOCK_THRESH from the registered magnitude
   assign lock_ok = !err_big_q && (err_abs_q[ERR_W-1:THRESH_W] == '0) &&
       (err_abs_q[THRESH_W-1:0] < thresh_q);
-  assign settle_ok = !diff_big_q && (diff_abs_q[DIFF_W-1:THRESH_W] == '0) &&
-      (diff_abs_q[THRESH_W-1:0] < thresh_q);
-
   assign lock_cnt_inc = {1'b0, lock_cnt_q} + 1'b1;
-  assign settle_cnt_inc = {1'b0, settle_cnt_q} + 1'b1;
 
   // ===========================================================================
   // Stages
@@ -126,75 +97,44 @@ module vp_sync_lock
 
   always_comb begin
     err_d = err_q;
-    err_prev_d = err_prev_q;
     thresh_d = thresh_q;
     err_abs_d = err_abs_q;
     err_big_d = err_big_q;
-    diff_d = diff_q;
-    diff_abs_d = diff_abs_q;
-    diff_big_d = diff_big_q;
+    counts_d = counts_q;
     lock_cnt_d = lock_cnt_q;
-    settle_cnt_d = settle_cnt_q;
-    have_prev_d = have_prev_q;
     lock_d = 1'b0;
-    settled_d = 1'b0;
 
     stage_err_d = start_i;
     stage_lock_d = stage_err_q;
-    stage_settle_d = stage_lock_q;
 
     // Result capture
     if (start_i) begin
       err_d = e_full_i;
       thresh_d = thresh_i;
+      counts_d = lock_count_i;
     end
 
-    // Magnitudes first, compares a cycle later
+    // Magnitude first, compare a cycle later
     if (stage_err_q) begin
       err_big_d = err_wide;
       err_abs_d = err_small[ERR_W-1] ? -err_small : err_small;
-      diff_big_d = err_wide || prev_wide;
-      diff_d = {err_small[ERR_W-1], err_small} - {prev_small[ERR_W-1], prev_small};
-      err_prev_d = err_q;
     end
 
     // Lock count, only for results that may lock
-    if (stage_lock_q) begin
-      diff_abs_d = diff_q[DIFF_W-1] ? DIFF_W'(-diff_q) : DIFF_W'(diff_q);
-      if (lock_count_i) begin
-        if (!lock_ok) begin
-          lock_cnt_d = '0;
-        end else if (lock_cnt_inc >= {1'b0, count_i}) begin
-          lock_cnt_d = '0;
-          lock_d = 1'b1;
-        end else begin
-          lock_cnt_d = lock_cnt_inc[COUNT_W-1:0];
-        end
+    if (stage_lock_q && counts_q) begin
+      if (!lock_ok) begin
+        lock_cnt_d = '0;
+      end else if (lock_cnt_inc >= {1'b0, count_i}) begin
+        lock_cnt_d = '0;
+        lock_d = 1'b1;
+      end else begin
+        lock_cnt_d = lock_cnt_inc[COUNT_W-1:0];
       end
     end
 
-    // Frequency settling, from the second result on
-    if (stage_settle_q) begin
-      if (have_prev_q) begin
-        if (!settle_ok) begin
-          settle_cnt_d = '0;
-        end else begin
-          if (!settle_cnt_inc[COUNT_W]) begin
-            settle_cnt_d = settle_cnt_inc[COUNT_W-1:0];
-          end
-          settled_d = (settle_cnt_inc >= {1'b0, count_i});
-        end
-      end
-      have_prev_d = 1'b1;
-    end
-
-    // Restarts
+    // Restart
     if (lock_clear_i) begin
       lock_cnt_d = '0;
-    end
-    if (settle_clear_i) begin
-      settle_cnt_d = '0;
-      have_prev_d  = 1'b0;
     end
   end
 
@@ -205,8 +145,7 @@ module vp_sync_lock
   logic gate_en;
   logic clk_gated;
 
-  assign gate_en = start_i || lock_clear_i || settle_clear_i || stage_err_q || stage_lock_q ||
-      stage_settle_q || lock_q || settled_q;
+  assign gate_en = start_i || lock_clear_i || stage_err_q || stage_lock_q || lock_q;
 
   vp_clock_gate #(
       .FLOPS(GATED_FLOPS)
@@ -221,37 +160,23 @@ module vp_sync_lock
     if (!rst_ni) begin
       stage_err_q <= 1'b0;
       stage_lock_q <= 1'b0;
-      stage_settle_q <= 1'b0;
+      counts_q <= 1'b0;
       err_q <= '0;
-      err_prev_q <= '0;
       thresh_q <= '0;
       err_abs_q <= '0;
       err_big_q <= 1'b0;
-      diff_q <= '0;
-      diff_abs_q <= '0;
-      diff_big_q <= 1'b0;
       lock_cnt_q <= '0;
-      settle_cnt_q <= '0;
-      have_prev_q <= 1'b0;
       lock_q <= 1'b0;
-      settled_q <= 1'b0;
     end else begin
       stage_err_q <= stage_err_d;
       stage_lock_q <= stage_lock_d;
-      stage_settle_q <= stage_settle_d;
+      counts_q <= counts_d;
       err_q <= err_d;
-      err_prev_q <= err_prev_d;
       thresh_q <= thresh_d;
       err_abs_q <= err_abs_d;
       err_big_q <= err_big_d;
-      diff_q <= diff_d;
-      diff_abs_q <= diff_abs_d;
-      diff_big_q <= diff_big_d;
       lock_cnt_q <= lock_cnt_d;
-      settle_cnt_q <= settle_cnt_d;
-      have_prev_q <= have_prev_d;
       lock_q <= lock_d;
-      settled_q <= settled_d;
     end
   end
 
@@ -259,10 +184,9 @@ module vp_sync_lock
   // Outputs
   // ===========================================================================
 
-  // Lock and settling are reported the cycle after their stage
+  // Lock is reported the cycle after its stage
   assign lock_o = lock_q;
-  assign settled_o = settled_q;
-  assign busy_o = stage_err_q || stage_lock_q || stage_settle_q || lock_q || settled_q;
+  assign busy_o = stage_err_q || stage_lock_q || lock_q;
 
   // ===========================================================================
   // Assertions
@@ -271,15 +195,13 @@ module vp_sync_lock
   logic idle_stable;
 
   // A closed gate must not hide a change
-  assign idle_stable = (lock_cnt_d == lock_cnt_q) && (settle_cnt_d == settle_cnt_q) &&
-      (have_prev_d == have_prev_q);
+  assign idle_stable = (lock_cnt_d == lock_cnt_q);
 
   `VP_ASSERT(a_start_when_idle, start_i |-> !busy_o, clk_i, rst_ni)
   `VP_ASSERT(a_lock_pulse, lock_o |=> !lock_o, clk_i, rst_ni)
-  `VP_ASSERT(a_settled_pulse, settled_o |=> !settled_o, clk_i, rst_ni)
-  `VP_ASSERT(a_stages_onehot, $onehot0({stage_err_q, stage_lock_q, stage_settle_q}), clk_i, rst_ni)
+  `VP_ASSERT(a_stages_onehot, $onehot0({stage_err_q, stage_lock_q}), clk_i, rst_ni)
   `VP_ASSERT(a_gate_idle_stable, !gate_en |-> idle_stable, clk_i, rst_ni)
 
-  `VP_ASSERT_KNOWN(a_outputs_known, {lock_o, settled_o, busy_o}, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(a_outputs_known, {lock_o, busy_o}, clk_i, rst_ni)
 
 endmodule

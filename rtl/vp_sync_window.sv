@@ -25,15 +25,16 @@ module vp_sync_window
     input logic rx_hold_i,
 
     // Time base
-    input  coarse_t  coarse_i,
-    input  logic     rec_valid_i,
-    input  ref_rec_t rec_i,
-    input  time_t    zf_last_i,
-    input  seq_t     seq_i,
-    input  logic     boundary_i,
-    output logic     seq_load_o,
-    output seq_t     seq_val_o,
-    output seq_t     seq_ref_o,
+    input  coarse_t        coarse_i,
+    input  logic           rec_valid_i,
+    input  ref_rec_t       rec_i,
+    input  time_t          zf_last_i,
+    input  seq_t           seq_i,
+    input  logic     [7:0] pidx_i,
+    input  logic           boundary_i,
+    output logic           seq_load_o,
+    output seq_t           seq_val_o,
+    output seq_t           seq_ref_o,
 
     // Servo
     output logic       servo_req_valid_o,
@@ -50,6 +51,7 @@ module vp_sync_window
     output logic        locked_o,
     output logic        stepped_o,
     output logic        freq_settled_o,
+    output logic        cal_go_o,
     output stime_t      arrival_o,
     output events_t     events_o
 );
@@ -86,8 +88,6 @@ module vp_sync_window
   logic                      locked_d;
   logic                      stepped_q;
   logic                      stepped_d;
-  logic                      freq_q;
-  logic                      freq_d;
   logic                      step_cv_q;
   logic                      step_cv_d;
   logic        [COUNT_W-1:0] miss_cnt_q;
@@ -138,7 +138,7 @@ module vp_sync_window
   // Flop count behind the gate, for the power figures
   // verilog_format: off
   localparam int unsigned STATE_FLOPS  = $bits(state_q) + $bits(locked_q) + $bits(stepped_q) +
-                                         $bits(freq_q) + $bits(step_cv_q) + $bits(miss_cnt_q) +
+                                         $bits(step_cv_q) + $bits(miss_cnt_q) +
                                          $bits(arrival_q) + $bits(weff_q);
   localparam int unsigned JOB_FLOPS    = $bits(job_state_q) + $bits(outcome_q) + $bits(job_q) +
                                          $bits(err_q) + $bits(step_arr_q) + $bits(step_lo_q);
@@ -288,33 +288,79 @@ module vp_sync_window
   );
 
   // ===========================================================================
-  // Lock and frequency settling
+  // Lock count
   // ===========================================================================
 
   logic lock_clear;
-  logic settle_clear;
   logic lock_reached;
-  logic freq_reached;
   logic loop_result;
   logic lock_counts;
 
-  assign loop_result = servo_done_i && job_q && ((req_q.kind == SJ_ACQ) || (req_q.kind == SJ_TRK));
+  // A result that the servo turned into a re-step is no loop result
+  assign loop_result = servo_done_i && job_q && !servo_res_i.stepped &&
+      ((req_q.kind == SJ_ACQ) || (req_q.kind == SJ_TRK));
   assign lock_counts = (req_q.kind == SJ_ACQ) && (state_q == ST_ACQUIRE) && req_q.corr_valid;
 
   vp_sync_lock u_sync_lock (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .test_en_i   (test_en_i),
+      .start_i     (loop_result),
+      .e_full_i    (servo_res_i.e_full),
+      .thresh_i    (cfg_i.lock_thresh),
+      .count_i     (cfg_i.lock_count),
+      .lock_count_i(lock_counts),
+      .lock_clear_i(lock_clear),
+      .lock_o      (lock_reached),
+      .busy_o      (lock_busy)
+  );
+
+  // ===========================================================================
+  // Frequency step, settling and gain shift
+  // ===========================================================================
+
+  logic      phase_step;
+  logic      fstep_take;
+  logic      fstep_miss;
+  logic      fstep_done;
+  logic      restep_take;
+  logic      window_miss;
+  logic      restep_due;
+  logic      trk_result;
+  logic      handover;
+  logic      acq_clear;
+  logic      fstep_due;
+  logic      freq_settled;
+  gain_adj_t loop_adj;
+
+  assign trk_result = loop_result && (req_q.kind == SJ_TRK);
+
+  vp_sync_acq u_sync_acq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .test_en_i     (test_en_i),
-      .start_i       (loop_result),
-      .e_full_i      (servo_res_i.e_full),
-      .thresh_i      (cfg_i.lock_thresh),
-      .count_i       (cfg_i.lock_count),
-      .lock_count_i  (lock_counts),
-      .lock_clear_i  (lock_clear),
-      .settle_clear_i(settle_clear),
-      .lock_o        (lock_reached),
-      .settled_o     (freq_reached),
-      .busy_o        (lock_busy)
+      .frame_m_i     (cfg_i.frame_m),
+      .judge_i       (judge_q),
+      .seq_i         (seq_i),
+      .pidx_i        (pidx_i),
+      .win_seq_i     (span_seq),
+      .phase_step_i  (phase_step),
+      .fstep_take_i  (fstep_take),
+      .fstep_miss_i  (fstep_miss),
+      .fstep_done_i  (fstep_done),
+      .fstep_first_i (req_q.fstep),
+      .restep_take_i (restep_take),
+      .window_miss_i (window_miss),
+      .trk_result_i  (trk_result),
+      .lock_i        (lock_reached),
+      .clear_i       (acq_clear),
+      .off_i         (!cfg_i.en),
+      .fstep_due_o   (fstep_due),
+      .restep_due_o  (restep_due),
+      .freq_settled_o(freq_settled),
+      .cal_go_o      (cal_go_o),
+      .handover_o    (handover),
+      .loop_adj_o    (loop_adj)
   );
 
   // ===========================================================================
@@ -337,6 +383,11 @@ module vp_sync_window
   };
 
   assign miss_cnt_inc = (miss_cnt_q == '1) ? miss_cnt_q : miss_cnt_q + 1'b1;
+
+  // A step that the servo took in place of an acquire update
+  logic step_conv;
+
+  assign step_conv = (req_q.kind == SJ_ACQ) && !req_q.fstep;
   assign limit_hit = (miss_cnt_inc >= cfg_i.holdover_limit);
 
   // ===========================================================================
@@ -350,7 +401,6 @@ module vp_sync_window
     state_d = state_q;
     locked_d = locked_q;
     stepped_d = stepped_q;
-    freq_d = freq_q;
     step_cv_d = step_cv_q;
     miss_cnt_d = miss_cnt_q;
     arrival_d = arrival_q;
@@ -380,7 +430,13 @@ module vp_sync_window
     enter_los = 1'b0;
     no_update = 1'b0;
     lock_clear = 1'b0;
-    settle_clear = 1'b0;
+    phase_step = 1'b0;
+    fstep_take = 1'b0;
+    fstep_miss = 1'b0;
+    fstep_done = 1'b0;
+    restep_take = 1'b0;
+    window_miss = 1'b0;
+    acq_clear = 1'b0;
 
     // -------------------------------------------------------------------------
     // Receiver reports
@@ -414,25 +470,27 @@ module vp_sync_window
       JOB_DECIDE: begin
       end
 
+      // An acquire update may come back as a re-step
       JOB_SERVO: begin
         if (servo_done_i) begin
-          job_state_d = JOB_STEPPED;
+          job_state_d = servo_res_i.stepped ? JOB_STEPPED : JOB_IDLE;
         end
       end
 
-      // Step taken: A becomes c_f, and windows restart from the next record
+      // Step taken: A becomes c_f, and windows restart from the next record. A
+      // re-step of the servo had its sequence load and report at the decision.
       JOB_STEPPED: begin
         arrival_d = stime_t'(step_arrival);
         queue_flush = 1'b1;
         fresh_d = 1'b1;
-        seq_load_d = 1'b1;
-        rpt_arm_d = 1'b1;
+        seq_load_d = !step_conv;
+        rpt_arm_d = !step_conv;
         stepped_d = 1'b1;
         step_cv_d = req_q.corr_valid;
         weff_d = cfg_i.win;
         miss_cnt_d = '0;
         lock_clear = 1'b1;
-        settle_clear = 1'b1;
+        fstep_done = servo_res_i.fstep;
         job_state_d = JOB_IDLE;
       end
 
@@ -448,6 +506,10 @@ module vp_sync_window
     if (decide) begin
       span_ack = (outcome_q != OUT_STEP);
       req_valid_d = 1'b1;
+      req_d.fstep = 1'b0;
+      req_d.restep = 1'b0;
+      req_d.handover = handover;
+      req_d.gain_adj = loop_adj;
       req_d.ts = res_q.ts;
       req_d.corr = res_q.frame.corr;
       req_d.ref_time = span_zf;
@@ -469,6 +531,7 @@ module vp_sync_window
           step_arr_d = arr_ref;
           seq_ref_d = res_seq_q;
           rpt_d.win_seq = res_q.frame.seq;
+          phase_step = 1'b1;
           if (state_q == ST_LOS) begin
             state_d   = ST_ACQUIRE;
             stepped_d = 1'b0;
@@ -482,9 +545,16 @@ module vp_sync_window
           end
           if (state_q == ST_ACQUIRE) begin
             weff_d = span_win;
-            if (restep) begin
+            step_arr_d = arr_win;
+            if (fstep_due) begin
+              req_d.kind = SJ_ACQ;
+              req_d.fstep = 1'b1;
+              rpt_d.win_seq = res_q.frame.seq;
+              fstep_take = 1'b1;
+            end else if (restep || restep_due) begin
               req_d.kind = SJ_STEP;
-              step_arr_d = arr_win;
+              req_d.restep = 1'b1;
+              restep_take = 1'b1;
               rpt_d.win_seq = res_q.frame.seq;
             end else begin
               req_d.kind = SJ_ACQ;
@@ -517,9 +587,15 @@ module vp_sync_window
           events_d[EV_MISS] = 1'b1;
           weff_d = span_weff_grow;
           if (state_q == ST_ACQUIRE) begin
-            lock_clear = 1'b1;
-            miss_cnt_d = miss_cnt_inc;
-            enter_los  = limit_hit;
+            lock_clear  = 1'b1;
+            window_miss = 1'b1;
+            miss_cnt_d  = miss_cnt_inc;
+            enter_los   = limit_hit;
+            // The first window after the phase step missed, so wait for a step again
+            if (fstep_due) begin
+              stepped_d  = 1'b0;
+              fstep_miss = 1'b1;
+            end
           end else begin
             no_update = 1'b1;
           end
@@ -537,7 +613,7 @@ module vp_sync_window
         end
       end
       job_d = 1'b1;
-      job_state_d = (req_d.kind == SJ_STEP) ? JOB_SERVO : JOB_IDLE;
+      job_state_d = (req_d.kind == SJ_STEP || req_d.kind == SJ_ACQ) ? JOB_SERVO : JOB_IDLE;
     end
 
     // -------------------------------------------------------------------------
@@ -546,8 +622,8 @@ module vp_sync_window
 
     if (servo_done_i) begin
       job_d = 1'b0;
-      err_d = servo_res_i.e_full;
-      step_lo_d = {1'b0, step_arr_q[HALF_W-1:0]} - {1'b0, servo_res_i.e_full[HALF_W-1:0]};
+      err_d = servo_res_i.step_val;
+      step_lo_d = {1'b0, step_arr_q[HALF_W-1:0]} - {1'b0, servo_res_i.step_val[HALF_W-1:0]};
     end
 
     if (lock_reached && (state_q == ST_ACQUIRE)) begin
@@ -557,9 +633,6 @@ module vp_sync_window
       events_d[EV_LOCK] = 1'b1;
     end
 
-    if (freq_reached && (state_q != ST_LOS)) begin
-      freq_d = 1'b1;
-    end
 
     // -------------------------------------------------------------------------
     // Loss of signal
@@ -568,8 +641,7 @@ module vp_sync_window
     if (enter_los) begin
       state_d = ST_LOS;
       locked_d = 1'b0;
-      freq_d = 1'b0;
-      settle_clear = 1'b1;
+      acq_clear = 1'b1;
       miss_cnt_d = '0;
       queue_flush = 1'b1;
       events_d[EV_LOS] = 1'b1;
@@ -591,10 +663,9 @@ module vp_sync_window
       state_d = ST_OFF;
       locked_d = 1'b0;
       stepped_d = 1'b0;
-      freq_d = 1'b0;
       miss_cnt_d = '0;
       lock_clear = 1'b1;
-      settle_clear = 1'b1;
+      acq_clear = 1'b1;
       job_state_d = JOB_IDLE;
       req_valid_d = 1'b0;
       job_d = 1'b0;
@@ -626,7 +697,7 @@ module vp_sync_window
       (job_state_q == JOB_DECIDE) || (job_state_q == JOB_STEPPED) ||
       ((job_state_q == JOB_IDLE) && span_done) || (cfg_i.en != (state_q != ST_OFF)) ||
       (events_q != '0) || req_valid_q || seq_load_q || load_late_q ||
-      lock_reached || freq_reached || rpt_arm_q || rpt_valid_q;
+      lock_reached || rpt_arm_q || rpt_valid_q;
 
   vp_clock_gate #(
       .FLOPS(GATED_FLOPS)
@@ -642,7 +713,6 @@ module vp_sync_window
       state_q <= ST_OFF;
       locked_q <= 1'b0;
       stepped_q <= 1'b0;
-      freq_q <= 1'b0;
       step_cv_q <= 1'b0;
       miss_cnt_q <= '0;
       arrival_q <= '0;
@@ -668,7 +738,6 @@ module vp_sync_window
       state_q <= state_d;
       locked_q <= locked_d;
       stepped_q <= stepped_d;
-      freq_q <= freq_d;
       step_cv_q <= step_cv_d;
       miss_cnt_q <= miss_cnt_d;
       arrival_q <= arrival_d;
@@ -707,7 +776,7 @@ module vp_sync_window
   assign state_o = state_q;
   assign locked_o = locked_q;
   assign stepped_o = stepped_q;
-  assign freq_settled_o = freq_q;
+  assign freq_settled_o = freq_settled;
   assign arrival_o = arrival_q;
   assign events_o = events_q;
 

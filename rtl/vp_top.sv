@@ -95,6 +95,7 @@ module vp_top
   logic                  locked;
   logic                  stepped;
   logic                  freq_settled;
+  logic                  cal_go;
   stime_t                arrival;
   events_t               window_events;
 
@@ -229,6 +230,7 @@ module vp_top
       .rec_i            (rec),
       .zf_last_i        (zf_last),
       .seq_i            (seq),
+      .pidx_i           (pidx),
       .boundary_i       (boundary),
       .seq_load_o       (seq_load),
       .seq_val_o        (seq_val),
@@ -243,6 +245,7 @@ module vp_top
       .locked_o         (locked),
       .stepped_o        (stepped),
       .freq_settled_o   (freq_settled),
+      .cal_go_o         (cal_go),
       .arrival_o        (arrival),
       .events_o         (window_events)
   );
@@ -428,7 +431,7 @@ module vp_top
       cal_events;
 
   // Loop updates of accepted frames, with the job the window still holds
-  assign cap_valid = servo_done && (servo_req.kind inside {SJ_ACQ, SJ_TRK});
+  assign cap_valid = servo_done && !servo_res.stepped && (servo_req.kind inside {SJ_ACQ, SJ_TRK});
   assign cap.ts = servo_req.ts;
   assign cap.seq = servo_req.seq;
   assign cap.corr_valid = servo_req.corr_valid;
@@ -513,7 +516,7 @@ module vp_top
       .rst_ni        (rst_ni),
       .test_en_i     (test_en_i),
       .cfg_i         (cfg),
-      .freq_settled_i(freq_settled),
+      .freq_settled_i(cal_go),
       .freq_est_i    (servo_res.freq_est),
       .coarse_i      (coarse),
       .up_done_i     (rx_done),

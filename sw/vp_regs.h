@@ -270,11 +270,11 @@
 #define VP_WIN_GROW_RESET(fine_w)  (1u << (fine_w))
 #define VP_GUARD_RESET             96u
 #define VP_HOLDOVER_RESET          32u
-#define VP_LOCK_RESET(fine_w)      ((4u << VP_LOCK_COUNT_SHIFT) | (1u << ((fine_w) - 1u)))
-#define VP_KP_ACQ_RESET            ((22u << VP_GAIN_SHIFT_SHIFT) | 0x30000u)
-#define VP_KI_ACQ_RESET            ((23u << VP_GAIN_SHIFT_SHIFT) | 0x20000u)
-#define VP_KP_TRK_RESET            ((25u << VP_GAIN_SHIFT_SHIFT) | 0x31EB8u)
-#define VP_KI_TRK_RESET            ((30u << VP_GAIN_SHIFT_SHIFT) | 0x28F5Cu)
+#define VP_LOCK_RESET(fine_w)      ((4u << VP_LOCK_COUNT_SHIFT) | (3u << ((fine_w) - 2u)))
+#define VP_KP_ACQ_RESET            ((17u << VP_GAIN_SHIFT_SHIFT) | 0x20000u)
+#define VP_KI_ACQ_RESET            ((19u << VP_GAIN_SHIFT_SHIFT) | 0x20000u)
+#define VP_KP_TRK_RESET            ((20u << VP_GAIN_SHIFT_SHIFT) | 0x31EB8u)
+#define VP_KI_TRK_RESET            ((25u << VP_GAIN_SHIFT_SHIFT) | 0x28F5Cu)
 #define VP_I_MAX_RESET             0x20000000u
 #define VP_RECIP_RESET(fine_w)     (((8u + (fine_w)) << VP_GAIN_SHIFT_SHIFT) | 139810u)
 #define VP_PHASE_CFG_RESET         0x00000000u

@@ -36,6 +36,8 @@ static int64_t clamp(int64_t v, int64_t lo, int64_t hi) {
 void Servo::off(const Config &cfg) {
   integ_ = 0;
   freq_est_ = 0;
+  e_last_ = 0;
+  big_prev_ = false;
   period_ = cfg.p_nom;
 }
 
@@ -43,13 +45,14 @@ int64_t Servo::corr_fine(uint32_t corr) const {
   int64_t c = static_cast<int64_t>(corr & 0xFFFFFF);
   __int128 prod = static_cast<__int128>(c >> 6) * freq_est_;
   int64_t c_loc = c + static_cast<int64_t>(shift_down(prod, 22));
-  int64_t bias = static_cast<int64_t>(1) << (6 - fine_w_);
-  return static_cast<int64_t>(shift_down(c_loc + bias, 7 - fine_w_));
+  return static_cast<int64_t>(shift_down(c_loc, 7 - fine_w_));
 }
 
-int64_t Servo::product_term(const Gain &g, int64_t e) const {
+int64_t Servo::product_term(const Gain &g, int adj, int64_t e) const {
   __int128 prod = static_cast<__int128>(g.mant & 0x3FFFF) * e;
-  int left = 24 - static_cast<int>(g.shift & 0x3F);
+  int shift = static_cast<int>(g.shift & 0x3F) + adj;
+  if (shift > 63) shift = 63;
+  int left = 24 - shift;
   __int128 shifted = left >= 0 ? prod * (static_cast<__int128>(1) << left)
                                : shift_down(prod, -left);
   return saturate(shifted, 48);
@@ -70,27 +73,63 @@ Trace Servo::run(const Config &cfg, const Request &req) {
   int64_t c = static_cast<int64_t>(req.corr & 0xFFFFFF);
   __int128 prod = static_cast<__int128>(c >> 6) * freq_est_;
   t.c_loc = c + static_cast<int64_t>(shift_down(prod, 22));
-  t.c_f = static_cast<int64_t>(
-      shift_down(t.c_loc + (static_cast<int64_t>(1) << (6 - fine_w_)), 7 - fine_w_));
+  t.c_f = static_cast<int64_t>(shift_down(t.c_loc, 7 - fine_w_));
   uint32_t diff = req.ts - static_cast<uint32_t>(t.c_f) - req.ref_time;
   t.e_full = static_cast<int32_t>(diff);
   e_full_ = t.e_full;
 
+  // Re-steps and frequency steps move by the drift since the last update
+  bool fstep = req.fstep && req.kind == kAcquire;
+  int64_t mag = t.e_full < 0 ? -static_cast<int64_t>(t.e_full) : t.e_full;
+  bool big = req.kind == kAcquire && !fstep && mag >= 2 * static_cast<int64_t>(cfg.lock_thresh & 0xFFFF);
+  int32_t drift = static_cast<int32_t>(static_cast<uint32_t>(t.e_full) - static_cast<uint32_t>(e_last_));
+  fstep_ = false;
+  if (big && big_prev_) {
+    fstep = true;
+    big = false;
+  }
+  if ((req.kind == kStep && req.restep) || big) {
+    step_ = true;
+    step_value_ = drift;
+    big_prev_ = big;
+    return t;
+  }
   if (req.kind == kStep) {
     step_ = true;
     step_value_ = t.e_full;
+    e_last_ = 0;
+    big_prev_ = false;
     return t;
   }
+  big_prev_ = false;
 
-  const Gain &kp = req.kind == kAcquire ? cfg.kp_acq : cfg.kp_trk;
-  const Gain &ki = req.kind == kAcquire ? cfg.ki_acq : cfg.ki_trk;
+  bool acq_gains = req.kind == kAcquire || (req.kind == kTrack && req.handover);
+  Gain kp = acq_gains ? cfg.kp_acq : cfg.kp_trk;
+  Gain ki = acq_gains ? cfg.ki_acq : cfg.ki_trk;
+  int64_t e_loop = t.e_full;
+  int adj = req.gain_adj;
+  if (fstep) {
+    uint32_t m = cfg.frame_m & 0xFF ? cfg.frame_m & 0xFF : 256;
+    uint32_t lm = 0;
+    while ((1u << lm) < m) ++lm;
+    uint64_t num = 1ull << (17 + lm);
+    ki = {static_cast<uint32_t>((2 * num + m) / (2 * m)), 17};
+    adj = static_cast<int>(lm);
+    kp.mant = 0;
+    step_ = true;
+    fstep_ = true;
+    step_value_ = drift;
+    e_loop = drift;
+  } else {
+    e_last_ = t.e_full;
+  }
 
   // Steps 4 to 8
-  t.e = saturate(t.e_full, 18);
-  t.term_i = product_term(ki, t.e);
+  t.e = saturate(e_loop, 18);
+  t.term_i = product_term(ki, adj, t.e);
   int64_t i_max = static_cast<int64_t>(cfg.i_max & 0x7FFFFFFF);
   integ_ = clamp(integ_ + t.term_i, -i_max, i_max);
-  t.term_p = product_term(kp, t.e);
+  t.term_p = product_term(kp, adj, t.e);
   __int128 p = static_cast<__int128>(cfg.p_nom) + integ_ + t.term_p;
   __int128 pmax = (static_cast<__int128>(1) << period_w_) - 1;
   period_ = static_cast<uint64_t>(p < 0 ? 0 : (p > pmax ? pmax : p));

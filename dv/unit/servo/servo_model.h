@@ -22,6 +22,8 @@ struct Config {
   Gain     kp_acq, ki_acq, kp_trk, ki_trk;
   uint32_t i_max = 0;  // 31 bits
   Gain     recip;
+  uint32_t lock_thresh = 16;  // 16 bits
+  uint32_t frame_m     = 16;  // 8 bits, 0 meaning 256
 };
 
 struct Request {
@@ -29,6 +31,10 @@ struct Request {
   uint32_t ts       = 0;
   uint32_t corr     = 0;  // 24 bits
   uint32_t ref_time = 0;
+  bool     fstep    = false;  // frequency step, acquire jobs only
+  bool     restep   = false;  // re-step, step jobs only
+  bool     handover = false;  // track job with the acquire gains
+  int      gain_adj = 0;      // L + c, or L_M for a frequency step
 };
 
 // Intermediate values of one update
@@ -59,10 +65,11 @@ class Servo {
   uint64_t period() const { return period_; }
   int32_t  e_full() const { return e_full_; }
   bool     step_taken() const { return step_; }
+  bool     fstep_taken() const { return fstep_; }
   int32_t  step_value() const { return step_value_; }
 
  private:
-  int64_t product_term(const Gain &g, int64_t e) const;
+  int64_t product_term(const Gain &g, int adj, int64_t e) const;
 
   int      fine_w_;
   int      period_w_;
@@ -72,6 +79,9 @@ class Servo {
   int32_t  e_full_     = 0;
   bool     step_       = false;
   int32_t  step_value_ = 0;
+  int32_t  e_last_     = 0;  // error of the last loop update, 0 after a phase step
+  bool     big_prev_   = false;  // the last accepted job was a re-step on the threshold
+  bool     fstep_      = false;
 };
 
 int64_t saturate(__int128 v, int bits);

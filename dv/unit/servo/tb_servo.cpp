@@ -72,12 +72,14 @@ class Bench {
   Config reset_config() const {
     Config c;
     c.p_nom = (480ull << fine_w_) << 24;
-    c.kp_acq = {0x30000, 22};
-    c.ki_acq = {0x20000, 23};
-    c.kp_trk = {0x31EB8, 25};
-    c.ki_trk = {0x28F5C, 30};
+    c.kp_acq = {0x20000, 17};
+    c.ki_acq = {0x20000, 19};
+    c.kp_trk = {0x31EB8, 20};
+    c.ki_trk = {0x28F5C, 25};
     c.i_max = 0x20000000;
     c.recip = {139810, static_cast<uint32_t>(8 + fine_w_)};
+    c.lock_thresh = 3u << (fine_w_ - 2);
+    c.frame_m = 16;
     return c;
   }
 
@@ -115,6 +117,11 @@ class Bench {
     else c.i_max = coin(0.5) ? 0 : 0x7FFFFFFF;
     c.recip.mant = static_cast<uint32_t>(bits(18));
     c.recip.shift = static_cast<uint32_t>(coin(0.7) ? irand(8, 20) : irand(0, 63));
+    int thresh_pick = static_cast<int>(irand(0, 9));
+    if (thresh_pick < 6) c.lock_thresh = static_cast<uint32_t>(irand(1, 4096));
+    else if (thresh_pick < 8) c.lock_thresh = static_cast<uint32_t>(bits(16));
+    else c.lock_thresh = coin(0.5) ? 0 : 0xFFFF;
+    c.frame_m = static_cast<uint32_t>(coin(0.5) ? (coin(0.5) ? 16 : 8) : irand(0, 255));
     return c;
   }
 
@@ -127,6 +134,8 @@ class Bench {
     top_->ki_trk_i = c.ki_trk.packed();
     top_->i_max_i = c.i_max;
     top_->recip_i = c.recip.packed();
+    top_->lock_thresh_i = static_cast<uint16_t>(c.lock_thresh);
+    top_->frame_m_i = static_cast<uint8_t>(c.frame_m);
     if (top_->off_i) {
       model_->off(cfg_);
       p_nom_stable_ = 0;
@@ -230,6 +239,15 @@ class Bench {
     r.ts = static_cast<uint32_t>(bits(32));
     int64_t c_f = model_->corr_fine(r.corr);
     r.ref_time = r.ts - static_cast<uint32_t>(c_f) - static_cast<uint32_t>(e_target);
+    if (kind == servo_model::kAcquire || kind == servo_model::kTrack) {
+      r.gain_adj = static_cast<int>(coin(0.6) ? irand(3, 12) : irand(0, 31));
+    }
+    if (kind == servo_model::kStep) r.restep = coin(0.5);
+    if (kind == servo_model::kTrack) r.handover = coin(0.2);
+    if (kind == servo_model::kAcquire && coin(fstep_share_)) {
+      r.fstep = true;
+      r.gain_adj = static_cast<int>(coin(0.8) ? irand(0, 8) : irand(0, 31));
+    }
     return r;
   }
 
@@ -246,6 +264,10 @@ class Bench {
     top_->req_ref_time_i = r.ref_time;
     top_->req_seq_i = static_cast<uint8_t>(bits(8));
     top_->req_corr_valid_i = r.kind == servo_model::kTrack ? 1 : static_cast<uint8_t>(bits(1));
+    top_->req_fstep_i = r.fstep;
+    top_->req_restep_i = r.restep;
+    top_->req_handover_i = r.handover;
+    top_->req_gain_adj_i = static_cast<uint8_t>(r.gain_adj);
     top_->req_valid_i = 1;
 
     Servo before = *model_;
@@ -317,7 +339,7 @@ class Bench {
         ok = false;
       }
     }
-    int want_steps = r.kind == servo_model::kStep ? 1 : 0;
+    int want_steps = expected.step_taken() ? 1 : 0;
     if (steps_seen_ != want_steps) {
       fail(tag + ": step_o pulses " + std::to_string(steps_seen_) + " expected " +
            std::to_string(want_steps));
@@ -350,6 +372,16 @@ class Bench {
     int32_t i_seen = static_cast<int32_t>(top_->integ_o);
     int32_t y_seen = static_cast<int32_t>(top_->freq_est_o << 14) >> 14;
     uint64_t p_seen = top_->period_o;
+    if (r.kind != servo_model::kHold && static_cast<bool>(top_->fstepped_o) != want.fstep_taken()) {
+      fail(tag + ": frequency step " + std::to_string(top_->fstepped_o) + " expected " +
+           std::to_string(want.fstep_taken()));
+      ok = false;
+    }
+    if (r.kind != servo_model::kHold && static_cast<bool>(top_->stepped_o) != want.step_taken()) {
+      fail(tag + ": stepped " + std::to_string(top_->stepped_o) + " expected " +
+           std::to_string(want.step_taken()));
+      ok = false;
+    }
     bool e_check = r.kind != servo_model::kHold || old_e_known;
     int32_t e_want = r.kind == servo_model::kHold ? old_e : want.e_full();
     bool bad = (e_check && e_seen != e_want) ||
@@ -430,6 +462,7 @@ class Bench {
       c.ki_trk = {static_cast<uint32_t>(irand(0x20000, 0x3FFFF)), static_cast<uint32_t>(irand(10, 24))};
       c.i_max = round == 0 ? 0x7FFFFFFF
                            : (round == 1 ? 0 : static_cast<uint32_t>(irand(1, 0x7FFFFFFF)));
+      c.lock_thresh = 0xFFFF;
       set_off(true);
       apply_config(c);
       idle(4);
@@ -438,7 +471,7 @@ class Bench {
       int kind = round % 2 ? servo_model::kTrack : servo_model::kAcquire;
       for (int dir : {+1, -1, +1}) {
         for (int i = 0; i < 25; ++i) {
-          int64_t e = dir * irand(60000, 140000);
+          int64_t e = dir * irand(60000, 131000);
           job(make_request(kind, e, static_cast<uint32_t>(bits(24))), "anti_windup");
           idle(static_cast<int>(irand(1, 5)));
         }
@@ -451,12 +484,14 @@ class Bench {
 
   // Closed loop against a master period, acquire gains then track gains
   void test_acquire_to_track() {
+    fstep_share_ = 0.0;
     for (int round = 0; round < 3; ++round) {
       Config c = reset_config();
       uint64_t cycles = static_cast<uint64_t>(irand(240, 4800));
       c.p_nom = (cycles << fine_w_) << 24;
       c.recip.mant = static_cast<uint32_t>((1ull << (18 + 8 + fine_w_)) / (cycles << fine_w_) +
                                            0);
+      c.lock_thresh = 0xFFFF;
       set_off(true);
       apply_config(c);
       change_p_nom_while_off(c.p_nom);
@@ -477,6 +512,30 @@ class Bench {
         e = e - m * (p - p_master) / 16777216.0 + static_cast<double>(irand(-3, 3));
         idle(static_cast<int>(irand(1, 30)));
       }
+    }
+    fstep_share_ = 0.15;
+  }
+
+  // Frequency steps and re-steps at the threshold, with the reset gains
+  void test_fstep_restep() {
+    set_off(true);
+    apply_config(reset_config());
+    idle(4);
+    set_off(false);
+    idle(2);
+    const int64_t t2 = 2 * static_cast<int64_t>(cfg_.lock_thresh);
+    const int64_t edges[] = {t2 - 1, t2, -t2 + 1, -t2, -t2 - 1, 0, 49, -49, 5000, -5000};
+    for (int64_t e : edges) {
+      Request r = make_request(servo_model::kAcquire, e, static_cast<uint32_t>(bits(24)));
+      r.fstep = false;
+      r.gain_adj = 5;
+      job(r, "restep_threshold");
+      idle(2);
+      r = make_request(servo_model::kAcquire, e, static_cast<uint32_t>(bits(24)));
+      r.fstep = true;
+      r.gain_adj = static_cast<int>(irand(0, 8));
+      job(r, "frequency_step");
+      idle(2);
     }
   }
 
@@ -580,6 +639,7 @@ class Bench {
   int      p_nom_stable_   = 0;
   bool     check_stage_    = false;
   bool     e_known_        = false;
+  double   fstep_share_    = 0.15;
   uint64_t stage_expected_ = 0;
   long     jobs_[4]        = {0, 0, 0, 0};
   long     job_fails_[4]   = {0, 0, 0, 0};
@@ -598,6 +658,7 @@ int main(int argc, char **argv) {
   bench.test_saturation();
   bench.test_anti_windup();
   bench.test_acquire_to_track();
+  bench.test_fstep_restep();
   bench.test_off_mid_job();
   bench.test_random();
   return bench.finish();

@@ -27,6 +27,12 @@ module vp_servo_tb
     input logic [31:0] req_ref_time_i,
     input logic [ 7:0] req_seq_i,
     input logic        req_corr_valid_i,
+    input logic        req_fstep_i,
+    input logic        req_restep_i,
+    input logic        req_handover_i,
+    input logic [ 4:0] req_gain_adj_i,
+    input logic [15:0] lock_thresh_i,
+    input logic [ 7:0] frame_m_i,
 
     // Result
     output logic           busy_o,
@@ -37,6 +43,8 @@ module vp_servo_tb
     output period_t        period_o,
     output period_t        p_stage_o,
     output logic           step_o,
+    output logic           stepped_o,
+    output logic           fstepped_o,
     output logic    [31:0] step_val_o,
 
     // Build parameters
@@ -54,12 +62,12 @@ module vp_servo_tb
     cfg                = '0;
     cfg.en             = 1'b1;
     cfg.p_nom          = p_nom_i;
-    cfg.frame_m        = 8'd16;
+    cfg.frame_m        = frame_m_i;
     cfg.win            = 20'(16 << FINE_W);
     cfg.win_grow       = 20'(1 << FINE_W);
     cfg.guard          = 16'd96;
     cfg.holdover_limit = 8'd32;
-    cfg.lock_thresh    = 16'(1 << (FINE_W - 1));
+    cfg.lock_thresh    = lock_thresh_i;
     cfg.lock_count     = 4'd4;
     cfg.kp_acq         = kp_acq_i;
     cfg.ki_acq         = ki_acq_i;
@@ -82,6 +90,10 @@ module vp_servo_tb
     req.ref_time   = req_ref_time_i;
     req.seq        = req_seq_i;
     req.corr_valid = req_corr_valid_i;
+    req.fstep      = req_fstep_i;
+    req.restep     = req_restep_i;
+    req.handover   = req_handover_i;
+    req.gain_adj   = req_gain_adj_i;
   end
 
   vp_servo u_dut (
@@ -101,6 +113,8 @@ module vp_servo_tb
   );
 
   // Result fields
+  assign stepped_o  = res.stepped;
+  assign fstepped_o = res.fstep;
   assign e_full_o   = res.e_full;
   assign integ_o    = res.integ;
   assign freq_est_o = res.freq_est;

@@ -1,0 +1,257 @@
+// =============================================================================
+// vp_sync_acq.sv : acquisition steps, gain shift and frequency settling
+// =============================================================================
+
+`include "vp_assert.svh"
+
+module vp_sync_acq
+  import vp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_en_i,
+
+    // Configuration
+    input logic [7:0] frame_m_i,
+
+    // Time base at the report
+    input logic judge_i,
+    input seq_t seq_i,
+    input logic [7:0] pidx_i,
+    input seq_t win_seq_i,
+
+    // Steps and results from the sync state machine
+    input logic phase_step_i,
+    input logic fstep_take_i,
+    input logic fstep_miss_i,
+    input logic fstep_done_i,
+    input logic fstep_first_i,
+    input logic restep_take_i,
+    input logic window_miss_i,
+    input logic trk_result_i,
+    input logic lock_i,
+    input logic clear_i,
+    input logic off_i,
+
+    // Acquisition state
+    output logic      fstep_due_o,
+    output logic      restep_due_o,
+    output logic      freq_settled_o,
+    output logic      cal_go_o,
+    output logic      handover_o,
+    output gain_adj_t loop_adj_o
+);
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+
+  localparam int unsigned M_W = 9;
+  localparam int unsigned SUM_W = M_W + 3;
+  localparam int unsigned LEN_W = 4;
+  localparam int unsigned HAND_W = 4;
+  localparam logic [HAND_W-1:0] HAND_UPDATES = HAND_W'(12);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  logic              fstep_due_q;
+  logic              fstep_due_d;
+  logic              restep_due_q;
+  logic              restep_due_d;
+  logic              freq_q;
+  logic              freq_d;
+  logic              cal_go_q;
+  logic              cal_go_d;
+  logic [HAND_W-1:0] hand_q;
+  logic [HAND_W-1:0] hand_d;
+  logic              hand_on_q;
+  logic              hand_on_d;
+  logic              stage_q;
+  logic [ SUM_W-1:0] frames_q;
+  logic [   M_W-1:0] pidx_one_q;
+  logic [ LEN_W-1:0] len_q;
+
+  // verilog_format: off
+  localparam int unsigned STEP_FLOPS   = $bits(fstep_due_q) + $bits(restep_due_q) +
+                                         $bits(freq_q) + $bits(cal_go_q) + $bits(hand_q) +
+                                         $bits(hand_on_q);
+  localparam int unsigned SPAN_FLOPS   = $bits(stage_q) + $bits(frames_q) + $bits(pidx_one_q) +
+                                         $bits(len_q);
+  localparam int unsigned GATED_FLOPS  = STEP_FLOPS + SPAN_FLOPS;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Gain normalization
+  // ===========================================================================
+
+  // M + n, with n the reference valleys from the window's boundary, included,
+  // to the report: M (1 + frames passed) + pidx + 1, or M when the report
+  // comes before the boundary. The sum and its bit length are formed in the
+  // cycle after the report, so the decision a cycle later reads a register.
+  logic [  M_W-1:0] frame_m;
+  seq_t             seq_diff;
+  logic [      1:0] frames_passed;
+  logic [SUM_W-1:0] frames_m;
+
+  assign frame_m = (frame_m_i == '0) ? M_W'(256) : M_W'(frame_m_i);
+  assign seq_diff = seq_i - win_seq_i;
+  assign frames_passed = (seq_diff[7:2] != '0) ? 2'd3 : seq_diff[1:0];
+
+  always_comb begin
+    unique case (frames_passed)
+      2'd0: frames_m = SUM_W'(frame_m);
+      2'd1: frames_m = SUM_W'(frame_m) << 1;
+      2'd2: frames_m = (SUM_W'(frame_m) << 1) + SUM_W'(frame_m);
+      default: frames_m = SUM_W'(frame_m) << 2;
+    endcase
+  end
+
+  // Bit length, the position of the leading one plus one
+  function automatic logic [LEN_W-1:0] bit_length(logic [SUM_W-1:0] value);
+    logic [LEN_W-1:0] len;
+    len = '0;
+    for (int i = 0; i < SUM_W; i++) begin
+      if (value[i]) begin
+        len = LEN_W'(i + 1);
+      end
+    end
+    return len;
+  endfunction
+
+
+  // ===========================================================================
+  // Steps and settling
+  // ===========================================================================
+
+  always_comb begin
+    fstep_due_d = fstep_due_q;
+    restep_due_d = restep_due_q;
+    freq_d = freq_q;
+    cal_go_d = cal_go_q;
+    hand_d = hand_q;
+    hand_on_d = hand_on_q;
+
+    // Hand-over: track updates 0 to 11 use the acquire gains / 2^(1 + h / 4)
+    if (lock_i) begin
+      hand_d = '0;
+      hand_on_d = 1'b1;
+    end else if (trk_result_i && hand_on_q) begin
+      hand_d = hand_q + 1'b1;
+      hand_on_d = (hand_q != HAND_UPDATES - 1'b1);
+    end
+
+    // Phase step from step mode: the next accepted frame takes the frequency step
+    if (phase_step_i) begin
+      fstep_due_d = 1'b1;
+      restep_due_d = 1'b0;
+      freq_d = 1'b0;
+    end
+
+    if (fstep_take_i || fstep_miss_i) begin
+      fstep_due_d = 1'b0;
+    end
+
+    // The frame of the first window after a frequency step re-steps
+    if (restep_take_i || window_miss_i) begin
+      restep_due_d = 1'b0;
+    end
+
+    // Settled by the frequency step that follows a phase step
+    if (fstep_done_i) begin
+      restep_due_d = 1'b1;
+      if (fstep_first_i) begin
+        freq_d   = 1'b1;
+        cal_go_d = 1'b1;
+      end
+    end
+
+    if (clear_i) begin
+      fstep_due_d = 1'b0;
+      restep_due_d = 1'b0;
+      freq_d = 1'b0;
+      hand_on_d = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Clock gate
+  // ===========================================================================
+
+  logic             gate_en;
+  logic             clk_gated;
+  logic [SUM_W-1:0] span;
+
+  assign span = frames_q + SUM_W'(pidx_one_q);
+
+  assign gate_en = judge_i || stage_q || phase_step_i || fstep_take_i || fstep_miss_i ||
+      fstep_done_i || restep_take_i || window_miss_i || trk_result_i || lock_i || clear_i ||
+      (off_i && cal_go_q);
+
+  vp_clock_gate #(
+      .FLOPS(GATED_FLOPS)
+  ) u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_gated)
+  );
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fstep_due_q <= 1'b0;
+      restep_due_q <= 1'b0;
+      freq_q <= 1'b0;
+      cal_go_q <= 1'b0;
+      hand_q <= '0;
+      hand_on_q <= 1'b0;
+      stage_q <= 1'b0;
+      frames_q <= '0;
+      pidx_one_q <= '0;
+      len_q <= '0;
+    end else begin
+      fstep_due_q <= fstep_due_d;
+      restep_due_q <= restep_due_d;
+      freq_q <= freq_d;
+      cal_go_q <= cal_go_d && !off_i;
+      hand_q <= hand_d;
+      hand_on_q <= hand_on_d;
+      stage_q <= judge_i;
+      if (judge_i) begin
+        frames_q   <= seq_diff[7] ? '0 : frames_m;
+        pidx_one_q <= seq_diff[7] ? frame_m : M_W'(pidx_i) + 1'b1;
+      end
+      if (stage_q) begin
+        len_q <= bit_length(span);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  logic [GAIN_ADJ_W:0] loop_adj;
+
+  assign loop_adj = (GAIN_ADJ_W + 1)'(len_q) +
+      (hand_on_q ? (GAIN_ADJ_W + 1)'(hand_q[HAND_W-1:2]) + 1'b1 : '0);
+
+  assign fstep_due_o = fstep_due_q;
+  assign restep_due_o = restep_due_q;
+  assign freq_settled_o = freq_q;
+  assign cal_go_o = cal_go_q;
+  assign handover_o = hand_on_q;
+  assign loop_adj_o = loop_adj[GAIN_ADJ_W] ? '1 : loop_adj[GAIN_ADJ_W-1:0];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `VP_ASSERT(a_fstep_after_phase_step, fstep_take_i |-> fstep_due_o, clk_i, rst_ni)
+  `VP_ASSERT(a_settled_needs_go, freq_settled_o |-> cal_go_o, clk_i, rst_ni)
+  `VP_ASSERT(a_fstep_once, fstep_take_i |=> !fstep_due_o, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(a_outputs_known, {fstep_due_o, freq_settled_o, cal_go_o, loop_adj_o}, clk_i,
+                   rst_ni)
+
+endmodule
