@@ -12,7 +12,6 @@ module vp_mod_edges
     input logic clk_i,
     input logic rst_ni,
     input logic test_en_i,
-    input logic en_i,
 
     // Time base, read by the checks
     input coarse_t coarse_i,
@@ -36,7 +35,6 @@ module vp_mod_edges
     output logic  [NPH-1:0] done_o,
     output logic            done_high_o,
     output time_t           done_low_on_o,
-    output logic            busy_o,
 
     // Edges to the gate outputs
     output logic  [NPH-1:0] push_o,
@@ -101,7 +99,15 @@ module vp_mod_edges
     return {upper, low[NEAR_W-1:0]};
   endfunction
 
-  logic                  engine_clk;
+  // Each stage is clocked only in the cycle that loads a job into it
+  logic                  a_clk;
+  logic                  b_clk;
+  logic                  c_clk;
+  logic                  d_clk;
+  logic                  e_clk;
+  logic                  g_clk;
+  logic                  push_clk;
+  logic                  valid_clk;
 
   // ===========================================================================
   // Stage A: operands
@@ -115,7 +121,7 @@ module vp_mod_edges
   logic     [  DT_W-1:0] a_minp_q;
   time_t                 a_low_on_q;
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge a_clk) begin
     a_q        <= pick_job_i;
     a_next_q   <= pick_next_i[LEN_W-1:0];
     a_len_q    <= pick_len_i;
@@ -152,7 +158,7 @@ module vp_mod_edges
   assign a_valley_up   = a_q.valley[TIME_W-1:NEAR_W] + 1'b1;
   assign a_valley_down = a_q.valley[TIME_W-1:NEAR_W] - 1'b1;
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge b_clk) begin
     b_q             <= b_job;
     b_valley_up_q   <= a_valley_up[UPPER_W-1:1];
     b_valley_down_q <= a_valley_down[UPPER_W-1:2];
@@ -166,12 +172,13 @@ module vp_mod_edges
   vp_mult_duty #(
       .DUTY_W(DUTY_W)
   ) u_mult (
-      .clk_i    (clk_i),
-      .test_en_i(test_en_i),
-      .en_i     (en_i),
-      .duty_i   (a_duty_q),
-      .len_i    (a_len_q),
-      .width_o  (c_width)
+      .clk_i       (clk_i),
+      .test_en_i   (test_en_i),
+      .product_en_i(a_valid_q),
+      .sum_en_i    (b_valid_q),
+      .duty_i      (a_duty_q),
+      .len_i       (a_len_q),
+      .width_o     (c_width)
   );
 
   // ===========================================================================
@@ -188,7 +195,7 @@ module vp_mod_edges
   logic     [SUM_W-1:0] c_low_min_q;
   near_t                c_low_on_q;
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge c_clk) begin
     c_q <= b_q;
     c_valley_up_q <= b_valley_up_q;
     c_valley_down_q <= b_valley_down_q;
@@ -219,7 +226,7 @@ module vp_mod_edges
   near_t                        d_guard_q;
   near_t                        d_low_on_q;
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge d_clk) begin
     d_q             <= c_q;
     d_valley_up_q   <= c_valley_up_q;
     d_valley_down_q <= c_valley_down_q;
@@ -259,7 +266,7 @@ module vp_mod_edges
   pint_t                        e_saw_fall_q;
   logic        [PERIOD_INT_W:0] e_saw_fall_dt_l_q;
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge e_clk) begin
     e_q               <= d_q;
     e_valley_up_q     <= d_valley_up_q;
     e_valley_down_q   <= d_valley_down_q;
@@ -401,7 +408,7 @@ module vp_mod_edges
   logic                  g_high_next_q;
   near_t                 g_low_on_next_q;
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge g_clk) begin
     g_phase_q            <= e_q.phase;
     g_valley_q           <= e_q.valley;
     g_valley_up_q        <= e_valley_up_q;
@@ -440,7 +447,7 @@ module vp_mod_edges
     h_low_on_next = add_valley(g_valley_q, g_valley_up_q, g_valley_down_q, g_low_on_next_q);
   end
 
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
+  always_ff @(posedge valid_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       push_o <= '0;
     end else begin
@@ -451,7 +458,7 @@ module vp_mod_edges
   edge_t push_high_first_q;
   time_t push_high_fall_q;
 
-  always_ff @(posedge engine_clk) begin
+  always_ff @(posedge push_clk) begin
     push_high_count_o <= g_high_count_q;
     push_high_first_q <= h_high[0];
     push_high_fall_q  <= h_high[1].t;
@@ -465,7 +472,7 @@ module vp_mod_edges
   // Stage valid bits
   // ===========================================================================
 
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
+  always_ff @(posedge valid_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
@@ -487,98 +494,160 @@ module vp_mod_edges
   // Outputs
   // ===========================================================================
 
+  logic busy;
+
   assign done_o = h_keep ? g_phase_q : '0;
   assign done_high_o = g_high_next_q;
   assign done_low_on_o = h_low_on_next;
-  assign busy_o        = a_valid_q || b_valid_q || c_valid_q || d_valid_q || e_valid_q ||
+  assign busy          = a_valid_q || b_valid_q || c_valid_q || d_valid_q || e_valid_q ||
       g_valid_q || (push_o != '0);
 
   // ===========================================================================
-  // Engine clock gate
+  // Clock gates
   // ===========================================================================
 
-  localparam int unsigned PIPE_FLOPS = $bits(
-      {
-        a_valid_q,
-        a_q,
-        a_next_q,
-        a_len_q,
-        a_duty_q,
-        a_minp_q,
-        a_low_on_q,
-        b_valid_q,
-        b_q,
-        b_valley_up_q,
-        b_valley_down_q,
-        b_len_q,
-        b_minp_q,
-        b_age_q,
-        c_valid_q,
-        c_q,
-        c_valley_up_q,
-        c_valley_down_q,
-        c_len_q,
-        c_minp_q,
-        c_high_min_q,
-        c_low_min_q,
-        c_low_on_q,
-        d_valid_q,
-        d_q,
-        d_valley_up_q,
-        d_valley_down_q,
-        d_low_min_q,
-        d_width_q,
-        d_width_dt_l_q,
-        d_zero_q,
-        d_off_q,
-        d_guard_q,
-        d_low_on_q,
-        e_valid_q,
-        e_q,
-        e_valley_up_q,
-        e_valley_down_q,
-        e_zero_q,
-        e_full_q,
-        e_short_gap_q,
-        e_guard_late_q,
-        e_guard_q,
-        e_guard_dt_h_q,
-        e_low_on_q,
-        e_rise_q,
-        e_rise_dt_h_q,
-        e_tri_fall_q,
-        e_tri_fall_dt_l_q,
-        e_saw_fall_q,
-        e_saw_fall_dt_l_q,
-        g_valid_q,
-        g_phase_q,
-        g_valley_q,
-        g_valley_up_q,
-        g_valley_down_q,
-        g_high_count_q,
-        g_high_first_q,
-        g_high_first_level_q,
-        g_high_fall_q,
-        g_low_count_q,
-        g_low_q,
-        g_low_level_q,
-        g_high_next_q,
-        g_low_on_next_q
-      }
-  );
-  localparam int unsigned PUSH_FLOPS = $bits(
-      {push_o, push_high_count_o, push_high_first_q, push_high_fall_q, push_low_count_o, push_low_o}
-  );
-
-  localparam int unsigned EDGE_FLOPS = PIPE_FLOPS + PUSH_FLOPS;
+  localparam int unsigned GATES = 8;
+  localparam int unsigned GATE_FLOPS[GATES] = '{
+      $bits({a_q, a_next_q, a_len_q, a_duty_q, a_minp_q, a_low_on_q}),
+      $bits({b_q, b_valley_up_q, b_valley_down_q, b_len_q, b_minp_q, b_age_q}),
+      $bits(
+          {
+            c_q,
+            c_valley_up_q,
+            c_valley_down_q,
+            c_len_q,
+            c_minp_q,
+            c_high_min_q,
+            c_low_min_q,
+            c_low_on_q
+          }
+      ),
+      $bits(
+          {
+            d_q,
+            d_valley_up_q,
+            d_valley_down_q,
+            d_low_min_q,
+            d_width_q,
+            d_width_dt_l_q,
+            d_zero_q,
+            d_off_q,
+            d_guard_q,
+            d_low_on_q
+          }
+      ),
+      $bits(
+          {
+            e_q,
+            e_valley_up_q,
+            e_valley_down_q,
+            e_zero_q,
+            e_full_q,
+            e_short_gap_q,
+            e_guard_late_q,
+            e_guard_q,
+            e_guard_dt_h_q,
+            e_low_on_q,
+            e_rise_q,
+            e_rise_dt_h_q,
+            e_tri_fall_q,
+            e_tri_fall_dt_l_q,
+            e_saw_fall_q,
+            e_saw_fall_dt_l_q
+          }
+      ),
+      $bits(
+          {
+            g_phase_q,
+            g_valley_q,
+            g_valley_up_q,
+            g_valley_down_q,
+            g_high_count_q,
+            g_high_first_q,
+            g_high_first_level_q,
+            g_high_fall_q,
+            g_low_count_q,
+            g_low_q,
+            g_low_level_q,
+            g_high_next_q,
+            g_low_on_next_q
+          }
+      ),
+      $bits({push_high_count_o, push_high_first_q, push_high_fall_q, push_low_count_o, push_low_o}),
+      $bits({a_valid_q, b_valid_q, c_valid_q, d_valid_q, e_valid_q, g_valid_q, push_o})
+  };
 
   vp_clock_gate #(
-      .FLOPS(EDGE_FLOPS)
-  ) u_engine_gate (
+      .FLOPS(GATE_FLOPS[0])
+  ) u_a_gate (
       .clk_i    (clk_i),
-      .en_i     (en_i),
+      .en_i     (pick_valid_i),
       .test_en_i(test_en_i),
-      .clk_o    (engine_clk)
+      .clk_o    (a_clk)
+  );
+
+  vp_clock_gate #(
+      .FLOPS(GATE_FLOPS[1])
+  ) u_b_gate (
+      .clk_i    (clk_i),
+      .en_i     (a_valid_q),
+      .test_en_i(test_en_i),
+      .clk_o    (b_clk)
+  );
+
+  vp_clock_gate #(
+      .FLOPS(GATE_FLOPS[2])
+  ) u_c_gate (
+      .clk_i    (clk_i),
+      .en_i     (b_valid_q),
+      .test_en_i(test_en_i),
+      .clk_o    (c_clk)
+  );
+
+  vp_clock_gate #(
+      .FLOPS(GATE_FLOPS[3])
+  ) u_d_gate (
+      .clk_i    (clk_i),
+      .en_i     (c_valid_q),
+      .test_en_i(test_en_i),
+      .clk_o    (d_clk)
+  );
+
+  vp_clock_gate #(
+      .FLOPS(GATE_FLOPS[4])
+  ) u_e_gate (
+      .clk_i    (clk_i),
+      .en_i     (d_valid_q),
+      .test_en_i(test_en_i),
+      .clk_o    (e_clk)
+  );
+
+  vp_clock_gate #(
+      .FLOPS(GATE_FLOPS[5])
+  ) u_g_gate (
+      .clk_i    (clk_i),
+      .en_i     (e_valid_q),
+      .test_en_i(test_en_i),
+      .clk_o    (g_clk)
+  );
+
+  vp_clock_gate #(
+      .FLOPS(GATE_FLOPS[6])
+  ) u_push_gate (
+      .clk_i    (clk_i),
+      .en_i     (h_keep),
+      .test_en_i(test_en_i),
+      .clk_o    (push_clk)
+  );
+
+  // The valid bits and the push strobe run while any job is in flight
+  vp_clock_gate #(
+      .FLOPS(GATE_FLOPS[7])
+  ) u_valid_gate (
+      .clk_i    (clk_i),
+      .en_i     (pick_valid_i || busy),
+      .test_en_i(test_en_i),
+      .clk_o    (valid_clk)
   );
 
   // Only the low bits of the next valley are read, and the coarse count and

@@ -117,7 +117,6 @@ module vp_modulator
 
   logic  [NPH-1:0]             kill;
   logic  [NPH-1:0]             run_at_commit;
-  logic                        engine_clk;
 
   assign kill = force_i | skip_i;
 
@@ -178,8 +177,6 @@ module vp_modulator
   logic  [NPH-1:0] done;
   logic            done_high;
   time_t           done_low_on;
-  logic            edges_busy;
-  logic            engine_en;
 
   vp_mod_edges #(
       .DUTY_W(DUTY_W)
@@ -187,7 +184,6 @@ module vp_modulator
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .test_en_i        (test_en_i),
-      .en_i             (engine_en),
       .coarse_i         (coarse_i),
       .pick_valid_i     (pick_valid),
       .pick_job_i       (pick_job),
@@ -203,7 +199,6 @@ module vp_modulator
       .done_o           (done),
       .done_high_o      (done_high),
       .done_low_on_o    (done_low_on),
-      .busy_o           (edges_busy),
       .push_o           (push_o),
       .push_high_count_o(push_high_count_o),
       .push_high_o      (push_high_o),
@@ -213,68 +208,6 @@ module vp_modulator
 
   // ===========================================================================
   // Phase control
-  // ===========================================================================
-
-  always_ff @(posedge engine_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_duty_q    <= '0;
-      commit_saw_q     <= '0;
-      commit_dt_h_q    <= '0;
-      commit_dt_l_q    <= '0;
-      commit_minp_q    <= '0;
-      commit_run_q     <= '0;
-      commit_start_q   <= '0;
-      job_q            <= '0;
-      running_q        <= '0;
-      carried_q        <= '0;
-      high_at_valley_q <= '0;
-      low_on_q         <= '0;
-    end else begin
-      for (int i = 0; i < NPH; i++) begin
-        // Valley
-        if (valley_i[i]) begin
-          running_q[i] <= commit_run_q[i];
-        end
-
-        // Job done
-        if (done[i]) begin
-          high_at_valley_q[i] <= done_high;
-          low_on_q[i]         <= done_low_on;
-          carried_q[i]        <= 1'b1;
-        end
-
-        // Forced off or period dropped
-        if (kill[i]) begin
-          commit_run_q[i] <= 1'b0;
-          job_q[i]        <= 1'b0;
-          running_q[i]    <= 1'b0;
-          carried_q[i]    <= 1'b0;
-        end
-
-        // Commit point. A skip in the same cycle reports an earlier period,
-        // so the commit stands and the phase starts afresh.
-        if (commit_i[i]) begin
-          commit_duty_q[i]  <= staged_q[i];
-          commit_saw_q[i]   <= cfg_i.mode[i];
-          commit_dt_h_q[i]  <= cfg_i.dt_h;
-          commit_dt_l_q[i]  <= cfg_i.dt_l;
-          commit_minp_q[i]  <= cfg_i.min_pulse;
-          commit_run_q[i]   <= run_at_commit[i];
-          commit_start_q[i] <= !carried_q[i] || skip_i[i];
-          job_q[i]          <= run_at_commit[i];
-          if (!run_at_commit[i]) begin
-            carried_q[i] <= 1'b0;
-          end
-        end
-        if (pick_onehot[i]) begin
-          job_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Engine clock gate
   // ===========================================================================
 
   localparam int unsigned PHASE_FLOPS = $bits(
@@ -294,18 +227,105 @@ module vp_modulator
       }
   );
 
-  // The edge pipeline takes the same enable on its own gate
-  assign engine_en = pick_valid || edges_busy || |commit_i || |valley_i ||
-      |(kill & (commit_run_q | running_q | carried_q | job_q));
+  // Each phase's state is clocked only on its own events
+  logic [NPH-1:0] phase_en;
+  logic [NPH-1:0] phase_clk;
+
+  assign phase_en = commit_i | valley_i | done | pick_onehot |
+      (kill & (commit_run_q | running_q | carried_q | job_q));
 
   vp_clock_gate #(
-      .FLOPS(PHASE_FLOPS)
-  ) u_engine_gate (
+      .FLOPS(PHASE_FLOPS / NPH)
+  ) u_phase_gate[NPH-1:0] (
       .clk_i    (clk_i),
-      .en_i     (engine_en),
+      .en_i     (phase_en),
       .test_en_i(test_en_i),
-      .clk_o    (engine_clk)
+      .clk_o    (phase_clk)
   );
+
+  for (genvar i = 0; i < NPH; i++) begin : g_phase
+    logic  [DUTY_W-1:0] duty_q;
+    logic               saw_q;
+    logic  [  DT_W-1:0] dt_h_q;
+    logic  [  DT_W-1:0] dt_l_q;
+    logic  [  DT_W-1:0] minp_q;
+    logic               run_q;
+    logic               start_q;
+    logic               job_wait_q;
+    logic               phase_running_q;
+    logic               phase_carried_q;
+    logic               high_q;
+    time_t              phase_low_on_q;
+
+    always_ff @(posedge phase_clk[i] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        duty_q          <= '0;
+        saw_q           <= 1'b0;
+        dt_h_q          <= '0;
+        dt_l_q          <= '0;
+        minp_q          <= '0;
+        run_q           <= 1'b0;
+        start_q         <= 1'b0;
+        job_wait_q      <= 1'b0;
+        phase_running_q <= 1'b0;
+        phase_carried_q <= 1'b0;
+        high_q          <= 1'b0;
+        phase_low_on_q  <= '0;
+      end else begin
+        // Valley
+        if (valley_i[i]) begin
+          phase_running_q <= run_q;
+        end
+
+        // Job done
+        if (done[i]) begin
+          high_q          <= done_high;
+          phase_low_on_q  <= done_low_on;
+          phase_carried_q <= 1'b1;
+        end
+
+        // Forced off or period dropped
+        if (kill[i]) begin
+          run_q           <= 1'b0;
+          job_wait_q      <= 1'b0;
+          phase_running_q <= 1'b0;
+          phase_carried_q <= 1'b0;
+        end
+
+        // Commit point. A skip in the same cycle reports an earlier period,
+        // so the commit stands and the phase starts afresh.
+        if (commit_i[i]) begin
+          duty_q <= staged_q[i];
+          saw_q <= cfg_i.mode[i];
+          dt_h_q <= cfg_i.dt_h;
+          dt_l_q <= cfg_i.dt_l;
+          minp_q <= cfg_i.min_pulse;
+          run_q <= run_at_commit[i];
+          start_q <= !phase_carried_q || skip_i[i];
+          job_wait_q <= run_at_commit[i];
+          if (!run_at_commit[i]) begin
+            phase_carried_q <= 1'b0;
+          end
+        end
+        if (pick_onehot[i]) begin
+          job_wait_q <= 1'b0;
+        end
+      end
+    end
+
+    assign commit_duty_q[i]    = duty_q;
+    assign commit_saw_q[i]     = saw_q;
+    assign commit_dt_h_q[i]    = dt_h_q;
+    assign commit_dt_l_q[i]    = dt_l_q;
+    assign commit_minp_q[i]    = minp_q;
+    assign commit_run_q[i]     = run_q;
+    assign commit_start_q[i]   = start_q;
+    assign job_q[i]            = job_wait_q;
+    assign running_q[i]        = phase_running_q;
+    assign carried_q[i]        = phase_carried_q;
+    assign high_at_valley_q[i] = high_q;
+    assign low_on_q[i]         = phase_low_on_q;
+  end
 
   // ===========================================================================
   // Outputs

@@ -11,7 +11,8 @@ module vp_mult_duty
 ) (
     input  logic               clk_i,
     input  logic               test_en_i,
-    input  logic               en_i,
+    input  logic               product_en_i,
+    input  logic               sum_en_i,
     input  logic  [DUTY_W-1:0] duty_i,
     input  pint_t              len_i,
     output pint_t              width_o
@@ -57,12 +58,13 @@ module vp_mult_duty
   // ===========================================================================
 
   logic [PP_W-1:0] pp_low_low;
-  logic            mult_clk;
+  logic            product_clk;
+  logic            sum_clk;
 
   assign pp_low_low = PP_W'(duty_low) * PP_W'(len_low);
 
   // Datapath only, qualified by the valid bits of the caller
-  always_ff @(posedge mult_clk) begin
+  always_ff @(posedge product_clk) begin
     pp_low_low_q  <= pp_low_low[PP_W-1:SLICE_W];
     pp_low_mid_q  <= PP_W'(duty_low) * PP_W'(len_mid);
     pp_low_top_q  <= PP_TOP_W'(duty_low) * PP_TOP_W'(len_top);
@@ -82,7 +84,7 @@ module vp_mult_duty
       (UPPER_W'(pp_high_mid_q) << BYTE_W) + (UPPER_W'(pp_high_top_q) << (BYTE_W + SLICE_W)) +
       ROUND_UPPER;
 
-  always_ff @(posedge mult_clk) begin
+  always_ff @(posedge sum_clk) begin
     width_o <= upper[DROP_W+:PERIOD_INT_W];
   end
 
@@ -90,26 +92,27 @@ module vp_mult_duty
   assign unused_low = ^{pp_low_low[SLICE_W-1:0], upper[DROP_W-1:0]};
 
   // ===========================================================================
-  // Clock gate
+  // Clock gates
   // ===========================================================================
 
   vp_clock_gate #(
       .FLOPS($bits(
-          {
-            pp_low_low_q,
-            pp_low_mid_q,
-            pp_low_top_q,
-            pp_high_low_q,
-            pp_high_mid_q,
-            pp_high_top_q,
-            width_o
-          }
+          {pp_low_low_q, pp_low_mid_q, pp_low_top_q, pp_high_low_q, pp_high_mid_q, pp_high_top_q}
       ))
-  ) u_mult_gate (
+  ) u_product_gate (
       .clk_i    (clk_i),
-      .en_i     (en_i),
+      .en_i     (product_en_i),
       .test_en_i(test_en_i),
-      .clk_o    (mult_clk)
+      .clk_o    (product_clk)
+  );
+
+  vp_clock_gate #(
+      .FLOPS($bits(width_o))
+  ) u_sum_gate (
+      .clk_i    (clk_i),
+      .en_i     (sum_en_i),
+      .test_en_i(test_en_i),
+      .clk_o    (sum_clk)
   );
 
 endmodule
