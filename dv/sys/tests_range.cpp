@@ -27,7 +27,7 @@ struct RangeCase {
 // The reset gains serve every M, because the servo normalizes them by the
 // delay of each frame (Violet-PWM Interface Specification, section 6.2). M
 // takes the smallest and largest values of section 16 with the reset WIN.W
-// and LOCK_THRESH: M·T > 1,000 cycles and M·T <= 57,344 cycles.
+// and LOCK_THRESH: M·T >= 2,048 cycles and M·T <= 53,248 cycles.
 void range(Env& env, const RangeCase& rc) {
   Scenario s;
   s.period_cycles = rc.period_cycles;
@@ -55,8 +55,8 @@ void range(Env& env, const RangeCase& rc) {
   report.figure("range_loop_delay_d", loop_delay(s.delay_ns / 2.0833, rc.period_cycles), "periods");
 
   // Lock from cold within 200 periods. Lock takes the frame of the phase
-  // step, the frequency step and LOCK_COUNT updates, so at M = 238 it cannot
-  // come before about 1,400 periods, and LOCK_COUNT + 3 frames are allowed there.
+  // step, the frequency step and LOCK_COUNT updates, so at M = 221 it cannot
+  // come before about 1,300 periods, and LOCK_COUNT + 3 frames are allowed there.
   b.enable();
   const double limit = std::max(200.0, 7.0 * rc.m);
   const double lock = b.wait_lock(2 * limit);
@@ -101,13 +101,13 @@ void range(Env& env, const RangeCase& rc) {
 // test ends within five minutes: 500 periods at M = 1, 484 (44 frames) at M = 11
 void range_100k_m1(Env& env) { range(env, {"100k_m1", 4800, 1, 500}); }
 void range_100k_m11(Env& env) { range(env, {"100k_m11", 4800, 11, 484}); }
-void range_2m_m5(Env& env) { range(env, {"2m_m5", 240, 5, 4000}); }
-void range_2m_m238(Env& env) { range(env, {"2m_m238", 240, 238, 4046}); }
+void range_2m_m9(Env& env) { range(env, {"2m_m9", 240, 9, 4005}); }
+void range_2m_m221(Env& env) { range(env, {"2m_m221", 240, 221, 4199}); }
 
 Register r1("range_100k_m1", range_100k_m1);
 Register r2("range_100k_m11", range_100k_m11);
-Register r3("range_2m_m5", range_2m_m5);
-Register r4("range_2m_m238", range_2m_m238);
+Register r3("range_2m_m9", range_2m_m9);
+Register r4("range_2m_m221", range_2m_m221);
 
 }  // namespace
 
