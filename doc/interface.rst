@@ -915,16 +915,16 @@ that waits when a SYNC frame is forwarded follows it. The exchange tag is an
 A ready request is launched at the first edge at which three conditions hold:
 ``dn_tx_o`` is idle with its minimum gap passed, no SYNC frame waits to be
 forwarded, and the upstream receiver has no frame in progress. A frame is in
-progress from the cycle in which the receiver takes its leading edge, at most
-SYNC_STAGES + 2 cycles after the cycle of the transition, to the cycle in
-which the frame is reported or abandoned. The wait for these conditions has
-no time limit. A SYNC frame is reported at most about 945 cycles after its
-leading edge was taken and is launched 23 cycles later, and with its gap it
-holds ``dn_tx_o`` for 960 cycles, so ``dn_tx_o`` is free from about 1,930
-cycles after the leading edge was taken until the next leading edge. This
-leaves room for a request only when frames are at least 2,048 cycles apart
-(section 16). With closer frames no request is launched and the run does not
-end.
+progress from the cycle after the one in which the receiver takes its leading
+edge, at most SYNC_STAGES + 3 cycles after the cycle of the transition, to the
+cycle after the one in which the frame is reported or abandoned. The wait for
+these conditions has no time limit. A SYNC frame is reported at most about 945
+cycles after its leading edge was taken and is launched 23 cycles later, and
+with its gap it holds ``dn_tx_o`` for 960 cycles, so ``dn_tx_o`` is free from
+about 1,930 cycles after the leading edge was taken until the next leading
+edge. This leaves room for a request only when frames are at least 2,048
+cycles apart (section 16). With closer frames no request is launched and the
+run does not end.
 
 A response is good when it is a CRC-valid CAL_RESP with the awaited tag and
 SETTLED set, reported in cycles L + 1 to L + TIMEOUT, where L is the cycle in

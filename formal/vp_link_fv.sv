@@ -314,7 +314,7 @@ module vp_link_fv
           (!u_props.frame_q.cmd.valid || ((u_props.frame_q.cmd.n_new != '0) &&
                                           (u_props.frame_q.cmd.n_new <= nact_t'(MAX_N))));
     end else if (frame_type == FT_CAL_RESP) begin
-      frame_clean = !u_props.frame_q.corr_valid && !u_props.frame_q.cal_follows &&
+      frame_clean = !u_props.frame_q.cal_follows &&
           (u_props.frame_q.n_active == '0) && (u_props.frame_q.cmd == '0);
     end else if (frame_type == FT_CAL_REQ) begin
       frame_clean = !u_props.frame_q.corr_valid && !u_props.frame_q.cal_follows &&

@@ -57,7 +57,8 @@ module vp_link_props
         kept = frame;
       end
       FT_CAL_RESP: begin
-        kept.corr = frame.corr;
+        kept.corr_valid = frame.corr_valid;
+        kept.corr       = frame.corr;
       end
       default: ;
     endcase

@@ -12,6 +12,7 @@ module vp_forwarder
     input logic test_en_i,
 
     // Upstream receiver
+    input logic       rx_busy_i,
     input logic       rx_done_i,
     input rx_result_t rx_result_i,
 
@@ -22,6 +23,7 @@ module vp_forwarder
     // Hop calibration
     input  corr_t hop_delay_i,
     input  logic  cal_valid_i,
+    input  logic  cal_busy_i,
     input  logic  cal_req_i,
     input  logic  cal_req_sync_i,
     input  seq_t  cal_req_tag_i,
@@ -40,8 +42,8 @@ module vp_forwarder
   // Widths and constants
   // ===========================================================================
 
-  // A frame waits at most for one calibration request, so its residence stays
-  // under 1,400 cycles, below 2^RES_W fine steps at every FINE_W
+  // No frame waits for a calibration request, so its residence is about 960
+  // cycles, below 2^RES_W fine steps at every FINE_W
   localparam int unsigned RES_W = MT_SHORT_W;
   localparam int unsigned CORR_SHIFT = CORR_FRAC - FINE_W;
   localparam int unsigned BASE_W = CORR_W + 1;
@@ -93,6 +95,7 @@ module vp_forwarder
   logic                      clk_gated;
 
   logic                      sync_take;
+  logic                      rx_busy_q;
   logic                      req_send;
   time_t                     res_full;
 
@@ -113,9 +116,20 @@ module vp_forwarder
   assign sync_take = rx_done_i && rx_result_i.crc_ok && rx_result_i.code_ok &&
       rx_result_i.ts_ok && (rx_result_i.frame.ftype == FT_SYNC) && (fwd_q.state == FWD_IDLE);
 
-  // A SYNC frame reported in the same cycle goes first
-  assign req_send = (fwd_q.state == FWD_IDLE) && !sync_take && fwd_q.req_pend &&
-      !fwd_q.req_sync && tx_ready;
+  // A request goes only while no frame arrives upstream. A SYNC frame is
+  // reported at least 920 cycles after its leading edge and the request leaves
+  // the line 409 cycles after it is sent, so the frame never waits. The busy
+  // flag is registered for timing, and it covers a report in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_busy_q <= 1'b0;
+    end else begin
+      rx_busy_q <= rx_busy_i;
+    end
+  end
+
+  assign req_send = (fwd_q.state == FWD_IDLE) && fwd_q.req_pend && !fwd_q.req_sync && tx_ready &&
+      !rx_busy_q;
 
   // ===========================================================================
   // Residence in master time
@@ -249,7 +263,7 @@ module vp_forwarder
     if (fwd_q.state == FWD_SEND) begin
       tx_frame             = fwd_q.frame;
       tx_frame.corr_valid  = fwd_q.frame.corr_valid && cal_valid_i;
-      tx_frame.cal_follows = fwd_q.req_pend;
+      tx_frame.cal_follows = fwd_q.req_pend || cal_busy_i;
       tx_frame.corr        = fwd_q.corr;
     end else begin
       tx_frame.ftype = FT_CAL_REQ;
@@ -282,6 +296,7 @@ module vp_forwarder
 `ifndef VP_NO_SVA
   logic  state_legal;
   logic  sync_fly_q;
+  logic  req_line_q;
   logic  res_fits;
   logic  sync_valid;
   time_t res_q;
@@ -296,8 +311,14 @@ module vp_forwarder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_fly_q <= 1'b0;
+      req_line_q <= 1'b0;
       res_q      <= '0;
     end else begin
+      if (req_send) begin
+        req_line_q <= 1'b1;
+      end else if (tx_ready) begin
+        req_line_q <= 1'b0;
+      end
       if (fwd_q.state == FWD_SEND) begin
         sync_fly_q <= 1'b1;
       end else if (tx_launch) begin
@@ -318,6 +339,7 @@ module vp_forwarder
   `VP_ASSERT(ReadyHeld_A, (fwd_q.state inside {FWD_MUL, FWD_MASTER, FWD_SEND}) |-> tx_ready, clk_i,
              rst_ni)
   `VP_ASSERT(ResidenceFits_A, operand_load |-> res_fits, clk_i, rst_ni)
+  `VP_ASSERT(SyncNeverWaits_A, (fwd_q.state == FWD_WAIT) |-> !req_line_q, clk_i, rst_ni)
   `VP_ASSERT(ConvertedFits_A, (fwd_q.state == FWD_MASTER) && mt_rsp_i.done |-> ($signed
                               (mt_rsp_i.result) == MT_RESULT_W'($signed(TOTAL_W'(mt_rsp_i.result))
                               )), clk_i, rst_ni)
@@ -339,5 +361,8 @@ module vp_forwarder
   `VP_COVER(CorrClamped_C, (fwd_q.state == FWD_MASTER) && mt_rsp_i.done && (total > CORR_MAX),
             clk_i, rst_ni)
   `VP_COVER(RequestSent_C, cal_launch_o, clk_i, rst_ni)
+  `VP_COVER(RequestHeldByFrame_C,
+            (fwd_q.state == FWD_IDLE) && fwd_q.req_pend && !fwd_q.req_sync && tx_ready && rx_busy_q,
+            clk_i, rst_ni)
 
 endmodule

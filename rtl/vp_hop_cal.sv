@@ -124,6 +124,7 @@ module vp_hop_cal
 
   typedef struct packed {
     rsp_state_e        state;
+    logic              settled;
     seq_t              tag;
     time_t             ts_lead;
     logic [HOLD_W-1:0] hold;
@@ -142,9 +143,11 @@ module vp_hop_cal
   logic        [ TIMEOUT_W-1:0] timer_q;
 
   logic                         start;
+  logic                         repeat_run;
   logic                         resp_seen;
   logic                         resp_valid;
   logic                         resp_match;
+  logic                         resp_settled;
   time_t                        rtt_full;
   logic                         rtt_fits;
   logic                         exch_fail;
@@ -162,14 +165,18 @@ module vp_hop_cal
   logic signed [    FREQ_W-1:0] freq_q;
   logic signed [    DIFF_W-1:0] diff_q;
 
+  // A failed run is repeated until one is done, unless software has set a
+  // default hop delay
+  assign repeat_run = req_q.ended && !req_q.have_good && (cfg_i.hop_default == '0);
   assign start = (req_q.state == CAL_IDLE) &&
-      (cfg_i.cal_start || (freq_settled_i && !req_q.auto_done));
+      (cfg_i.cal_start || (freq_settled_i && !req_q.auto_done) || repeat_run);
 
   // Response checks
   assign resp_seen = (req_q.state == CAL_WAIT) && (timer_q != '0) && dn_done_i;
   assign resp_valid = dn_result_i.crc_ok && dn_result_i.code_ok && dn_result_i.ts_ok;
   assign resp_match = resp_valid && (dn_result_i.frame.ftype == FT_CAL_RESP) &&
       (dn_result_i.frame.seq == req_q.tag);
+  assign resp_settled = dn_result_i.frame.corr_valid;
   assign rtt_full = t4_q - t1_q;
   assign rtt_fits = (rtt_full[TIME_W-1:RTT_W] == '0);
 
@@ -196,7 +203,7 @@ module vp_hop_cal
     if ((req_q.state == CAL_LAUNCH) && cal_launch_i) begin
       t1_q <= cal_t1_i;
     end
-    if (resp_seen && resp_match) begin
+    if (resp_seen && resp_match && resp_settled) begin
       t4_q        <= dn_result_i.ts;
       resp_turn_q <= dn_result_i.frame.corr;
     end
@@ -250,8 +257,14 @@ module vp_hop_cal
       end
 
       CAL_WAIT: begin
-        if (resp_seen && resp_match) begin
+        if (resp_seen && resp_match && resp_settled) begin
           req_d.state = CAL_RTT;
+        end else if (resp_seen && resp_match) begin
+          // An unsettled responder is asked again after the next flagged SYNC
+          // frame, without a retry
+          req_d.state      = CAL_ISSUE;
+          req_d.issue_sync = 1'b1;
+          req_d.tag        = req_q.tag + 1'b1;
         end
       end
 
@@ -379,7 +392,7 @@ module vp_hop_cal
   assign cal_req_tag_o  = req_q.tag;
   assign dn_rx_en_o     = req_q.busy;
   assign hop_delay_o    = req_q.have_good ? req_q.hop_good : cfg_i.hop_default;
-  assign cal_valid_o    = req_q.ended;
+  assign cal_valid_o    = req_q.have_good || (cfg_i.hop_default != '0);
   assign cal_busy_o     = req_q.busy;
   assign cal_done_o     = req_q.have_good;
 
@@ -462,7 +475,8 @@ module vp_hop_cal
       // LAUNCH_LEAD cycles ahead
       RSP_WAIT: begin
         if (operand_load) begin
-          rsp_d.state = RSP_MUL;
+          rsp_d.state   = RSP_MUL;
+          rsp_d.settled = freq_settled_i;
         end
       end
 
@@ -511,10 +525,11 @@ module vp_hop_cal
   // ===========================================================================
 
   always_comb begin
-    tx_frame       = '0;
-    tx_frame.ftype = FT_CAL_RESP;
-    tx_frame.seq   = rsp_q.tag;
-    tx_frame.corr  = turn_clamped;
+    tx_frame            = '0;
+    tx_frame.ftype      = FT_CAL_RESP;
+    tx_frame.corr_valid = rsp_q.settled;
+    tx_frame.seq        = rsp_q.tag;
+    tx_frame.corr       = turn_clamped;
   end
 
   assign tx_send   = (rsp_q.state == RSP_MUL) && rsp_mt_rsp_i.done;
@@ -606,7 +621,8 @@ module vp_hop_cal
   `VP_ASSERT(SumHeld_A, (req_q.state == CAL_MUL) && $past(req_q.state == CAL_MUL) |-> $stable
                         (sum_rtt_q) && $stable(freq_q), clk_i, rst_ni)
   `VP_ASSERT(DoneKeepsGood_A, cal_done_o |=> cal_done_o, clk_i, rst_ni)
-  `VP_ASSERT(EndedHolds_A, cal_valid_o |=> cal_valid_o, clk_i, rst_ni)
+  `VP_ASSERT(EndedHolds_A, req_q.ended |=> req_q.ended, clk_i, rst_ni)
+  `VP_ASSERT(CompleteHolds_A, req_q.have_good |=> cal_valid_o, clk_i, rst_ni)
   `VP_ASSERT(StartIgnoredWhileBusy_A, cal_busy_o && cfg_i.cal_start |=> cal_busy_o, clk_i, rst_ni)
   `VP_ASSERT(SendWhenReady_A, tx_send |-> tx_ready, clk_i, rst_ni)
   `VP_ASSERT(ReadyHeld_A, (rsp_q.state == RSP_MUL) |-> tx_ready, clk_i, rst_ni)
@@ -620,8 +636,10 @@ module vp_hop_cal
   `VP_ASSERT(RspGateHolds_A, !rsp_gate_en |-> rsp_d == rsp_q, clk_i, rst_ni)
   `VP_COVER(RunDone_C, req_q.ev_done, clk_i, rst_ni)
   `VP_COVER(RunFailed_C, req_q.ev_fail, clk_i, rst_ni)
+  `VP_COVER(RunRepeated_C, start && repeat_run, clk_i, rst_ni)
   `VP_COVER(Retry_C, exch_fail && (req_q.retries != req_q.retry_max), clk_i, rst_ni)
   `VP_COVER(TagMismatch_C, resp_seen && resp_valid && !resp_match, clk_i, rst_ni)
+  `VP_COVER(Unsettled_C, resp_seen && resp_match && !resp_settled, clk_i, rst_ni)
   `VP_COVER(StartWhileBusy_C, cal_busy_o && cfg_i.cal_start, clk_i, rst_ni)
   `VP_COVER(ResponseSent_C, tx_launch, clk_i, rst_ni)
   `VP_COVER(RequestWhileResponding_C, req_seen && (rsp_q.state != RSP_IDLE), clk_i, rst_ni)

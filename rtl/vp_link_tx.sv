@@ -99,7 +99,7 @@ module vp_link_tx
 
   assign accept = send_i && (ser_q.state == TX_IDLE);
 
-  // Calibration frames carry their flags as zero
+  // A response carries SETTLED in the first flag, a request no flags
   always_comb begin
     unique case (frame_i.ftype)
       FT_SYNC: begin
@@ -109,7 +109,8 @@ module vp_link_tx
         load_bits = {
           PREAMBLE,
           frame_i.ftype,
-          2'b00,
+          frame_i.corr_valid,
+          1'b0,
           frame_i.seq,
           frame_i.corr,
           {(DataW - PRE_BITS - HdrW - CORR_W) {1'b0}}
