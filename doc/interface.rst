@@ -874,7 +874,7 @@ t3 − t2 converted to master time and with SETTLED telling whether its own
 frequency estimate had settled, and keeps its upstream receiver on for
 CAL_HOLD_CYCLES so that the next request can follow at once. The requester
 timestamps the response on ``dn_rx_i`` at t4, with ``dn_rx_en_o`` high only
-while it calibrates. The hop delay is the sum of (t4 − t1) converted to
+while it awaits a response. The hop delay is the sum of (t4 − t1) converted to
 master time, minus the sum of turnarounds, shifted right by LOG2 + 1. A
 response that does not come within CAL_CTRL.TIMEOUT cycles, or is not
 CRC-valid, is discarded and the request repeated, up to CAL_CTRL.RETRY times
@@ -900,8 +900,8 @@ responder on. Every later run starts on
 CAL_CTRL.START or repeats a failed run as described below, and a START
 written during a run is ignored. LOG2, RETRY and
 TIMEOUT are sampled when a run starts, so a write to CAL_CTRL during a run
-applies to the next one. STATUS.CAL_BUSY and ``dn_rx_en_o`` are high from the
-start of a run to its end.
+applies to the next one. STATUS.CAL_BUSY is high from the start of a run to
+its end.
 
 The first request of a run and every repeated request wait for the next
 forwarded SYNC frame, without a time limit, and follow it with CAL_FOLLOWS
@@ -934,7 +934,9 @@ failed, takes no retry, and is repeated after the next forwarded SYNC frame.
 A frame on ``dn_rx_i`` that is not CRC-valid fails the exchange at once. A
 CRC-valid frame of another type or with another tag is ignored, and the wait
 goes on. When no good or unsettled response has been reported by cycle
-L + TIMEOUT, the exchange fails in cycle L + TIMEOUT + 1. A failed exchange is
+L + TIMEOUT, the exchange fails in cycle L + TIMEOUT + 1. ``dn_rx_en_o`` is
+high from cycle L + 1 to the cycle in which the exchange ends, and low at
+every other time. A failed exchange is
 repeated, and the run fails at the failed exchange that follows RETRY repeats.
 A frame on ``dn_rx_i`` reported while no request is outstanding, that is
 outside the cycles L + 1 to L + TIMEOUT of the last request or after its
@@ -964,10 +966,22 @@ access phase of its write. It starts a run when CAL_BUSY is clear in that
 cycle and is ignored otherwise.
 
 Until a run has been done since reset, and while HOP_DEFAULT is zero, a
-failed run is followed by a new run with the rules of the first, which starts
-in the cycle in which the failed run raises its event. A module with no module
-below it therefore repeats its runs until software writes a nonzero
-HOP_DEFAULT, which also makes the hop complete for CORR_VALID (section 12.1).
+failed run is followed by a new run with the rules of the first. The new run
+starts in the cycle after the upstream receiver reports the 64th CRC-valid
+SYNC frame since the failed run raised its event, unless a run has started
+before. A module with no module below it therefore repeats its runs until
+software writes a nonzero HOP_DEFAULT, which also makes the hop complete for
+CORR_VALID (section 12.1). Each of its runs fails after RETRY + 1 exchanges,
+one per frame, with ``dn_rx_en_o`` high for TIMEOUT + 1 cycles in each, so
+with the reset values at 1 MHz and M = 16 the down receiver is on for 18,441
+of every 560,640 cycles (3.3 %). A module below that comes up later is calibrated
+within 64 frames plus one run (1,168 periods at M = 16). The first run of a
+cold chain is not delayed by this, because its responders are on from the
+start and answer with SETTLED clear, which uses no retry.
+
+A run that waits for a forwarded SYNC frame stays in progress while the
+module is in OFF, with ``dn_rx_en_o`` low, and goes on when frames are
+forwarded again.
 
 12.4 Hop delay arithmetic
 -------------------------
