@@ -374,11 +374,13 @@ frame is reported, whatever its distance, and the local sequence counter
 takes the frame's sequence for that boundary. After the step, windows run as
 in TRACK with the receiver held on.
 
-The frame accepted in the first window after that phase step takes the
-frequency step (section 6.3). Its phase error e_full less e_last (defined
-below) is the drift D of one frame, so the step adds D/M to I and moves the
-phase by D. If the first window misses instead, the block waits for a step
-again, and the next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED
+The frame accepted in the first window after that phase step only sets A, and
+the servo holds P = P_NOM + I. The frame accepted in the second window takes
+the frequency step (section 6.3). Its phase error e_full less e_last (defined
+below) is the drift D of two frames, so the step adds D/(2M) to I and moves
+the phase by D. Two frames halve the error that timestamp noise leaves in I.
+If either window misses instead, the block waits for a step again, and the
+next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED
 is set by the frequency step, and calibration of the hop below starts with it
 (section 12.3). The frame accepted in the first window after a frequency step
 takes a re-step, which removes the drift that the old period word still adds
@@ -414,8 +416,8 @@ remove it.
 
 FREQ_SETTLED is cleared when a phase step is taken from ACQUIRE before the
 step or from LOS, and on entry to LOS or OFF. A re-step leaves it unchanged.
-The frequency step leaves y within about 35 ppm RMS at the end of a four-hop
-chain at M = 16 (two frames of timestamp noise over one frame), which is
+The frequency step leaves y within about 18 ppm RMS at the end of a four-hop
+chain at M = 16 (two timestamps of 400 ps RMS over two frames), which is
 accurate enough for the turnaround of a hop calibration (section 12.4).
 
 5.4 Sequence tracking
@@ -475,8 +477,8 @@ The acquire gains apply in ACQUIRE and in the hand-over updates of section
 5.3, the track gains in the rest of TRACK. L is the gain normalization of
 section 6.2, and c is 1 + floor(h/4) in hand-over update h and 0 otherwise. The
 frequency step runs steps 1 to 9 with e = e_full − e_last saturated to 18
-bits, KI.MANT = R(M) = round(2^(17 + L_M) / M), S_i = 17 + L_M and term_p = 0,
-where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so grows by e/M
+bits, KI.MANT = R(M) = round(2^(17 + L_M) / M), S_i = 18 + L_M and term_p = 0,
+where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so grows by e/(2M)
 within one part in 2^17, and P becomes P_NOM + I. R(M) lies in
 2^17 .. 2^18 − 1 and is a constant table over M. A phase step and a re-step run
 steps 1 to 3 only. No step loads the capture registers. A window without
@@ -1115,7 +1117,7 @@ given as expressions.
    0x024   GUARD         RW      [15:0] receiver wake-up lead in cycles. Reset 96
    0x028   HOLDOVER      RW      [7:0] HOLDOVER_LIMIT, 1..255. Reset 32
    0x02C   LOCK          RW      [15:0] LOCK_THRESH in fine steps, [19:16] LOCK_COUNT.
-                                 Reset 3·2^FINE_W / 4 and 4
+                                 Reset 2^FINE_W and 4
    0x030   KP_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x20000, 17
    0x034   KI_ACQ        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x20000, 19
    0x038   KP_TRK        RW      [17:0] MANT, [29:24] SHIFT. Reset 0x31EB8, 20
@@ -1316,7 +1318,7 @@ The fixed latencies and the programming limits are collected below.
    2^PERIOD_INT_W − 1                                    must not overlap the next
    DT_H + DT_L + 2·MINP < T / 2                          room for a pulse and a gap
    GUARD·2^F + W − A ≤ T + 16·2^F                        window opens on time
-   W ≥ M·T / 4096 + 4·LOCK_THRESH                        the drift of one frame at
+   W ≥ M·T / 4096 + 3·LOCK_THRESH                        the drift of one frame at
                                                          244 ppm and the loop's move
                                                          after an update stay inside
                                                          the next window
@@ -1338,6 +1340,8 @@ The fixed latencies and the programming limits are collected below.
 
 With the reset WIN.W and LOCK_THRESH the rule on W allows M·T up to 53,248
 cycles (111 µs), which is M = 11 at 100 kHz and M = 221 at 2 MHz. The reset
-LOCK_THRESH (24 fine steps at FINE_W = 5) meets its rule at the end of a
-four-hop chain, where σ_e is about 400 ps. A larger M
+LOCK_THRESH (one coarse step, 32 fine steps at FINE_W = 5) meets its rule at
+the end of a four-hop chain, where σ_e is about 400 ps, with margin for the
+lock count. An update with \|e\| < 2·LOCK_THRESH moves the next arrival by at
+most 2.5·LOCK_THRESH, because the gain per frame is at most 1.25. A larger M
 needs a wider WIN.W. The reset gains need no change for any M (section 6.2).
