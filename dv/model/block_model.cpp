@@ -166,6 +166,7 @@ void BlockModel::reset() {
   waiting_low_ = 0;
   planned_boundary_ = -1;
   respread_log_.clear();
+  n_history_.clear();
 
   phases_.assign(nph_, PhaseRun(static_cast<unsigned>(fine_w_)));
   for (auto& p : phases_) p.next_k = 0;
@@ -542,6 +543,10 @@ void BlockModel::occur_valley(int64_t k, int64_t cycle) {
     last_boundary_k_ = k;
     last_boundary_z_ = v.z_int();
     boundary_commands(k, cycle);
+
+    // N in force at each of the last four boundaries (Violet-PWM Interface Specification, section 8.2)
+    n_history_.push_back({v.seq, n_});
+    if (n_history_.size() > 4) n_history_.pop_front();
     if (n_ != plan_n_ && locked_ && state_ != kAcquire) {
       ++ambiguities_;
       char text[160];
@@ -768,10 +773,24 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   // Phase count
   if (state_ == kAcquire) {
     n_ = f.n_active;
-  } else if (f.n_active != n_ && !(cmd_pending_ && cmd_n_ == f.n_active)) {
-    mismatch_pending_ = true;
-    mismatch_n_ = f.n_active;
+  } else {
+    // Compared only with a boundary recorded since reset and since the last jump
+    bool recorded = false;
+    unsigned n_then = 0;
+    for (const auto& h : n_history_) {
+      if (h.first == window_.seq) {
+        recorded = true;
+        n_then = h.second;
+      }
+    }
+    if (recorded && f.n_active != n_then && !(cmd_pending_ && cmd_n_ == f.n_active)) {
+      mismatch_pending_ = true;
+      mismatch_n_ = f.n_active;
+    }
   }
+
+  // The jump frame is compared with the old record, later frames of earlier boundaries are not
+  if (f.seq != window_.seq) n_history_.clear();
   arm_command(f, cycle);
 
   // Servo

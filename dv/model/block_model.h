@@ -351,6 +351,7 @@ class BlockModel {
   unsigned waiting_low_ = 0;
   int64_t planned_boundary_ = -1;
   std::vector<RespreadRecord> respread_log_;
+  std::deque<std::pair<unsigned, unsigned>> n_history_;  // sequence and N of the last boundaries
 
   // Phases
   std::vector<PhaseRun> phases_;

@@ -114,6 +114,11 @@ RecordOut Planner::on_record(const Record &rec) {
       }
     }
     history_[b] = n_;
+    order_.push_back(b);
+    if (order_.size() > 4) {
+      if (order_.front() != b) history_.erase(order_.front());
+      order_.pop_front();
+    }
   }
 
   if (start_waiting_ && p >= start_period_) start_waiting_ = false;
@@ -155,9 +160,11 @@ ReportOut Planner::on_report(const FrameReport &rpt, int local_seq) {
     n_ = rpt.n_active;
     start_waiting_ = false;
     for (auto &p : phase_) p.waiting = false;
-  } else if (rpt.seq_jump && pending_.valid) {
-    pending_.valid = false;
-    out.drop = true;
+  } else if (rpt.seq_jump) {
+    if (pending_.valid) {
+      pending_.valid = false;
+      out.drop = true;
+    }
   }
 
   if (rpt.cmd.valid) {
@@ -182,6 +189,13 @@ ReportOut Planner::on_report(const FrameReport &rpt, int local_seq) {
       recovery_n_ = rpt.n_active;
       out.recovery = true;
     }
+  }
+
+  // The jump frame is compared with the old record; later frames of boundaries
+  // before the jump are not
+  if (rpt.seq_jump) {
+    history_.clear();
+    order_.clear();
   }
   return out;
 }

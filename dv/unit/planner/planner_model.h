@@ -6,6 +6,7 @@
 #define PLANNER_MODEL_H
 
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <vector>
 
@@ -137,7 +138,8 @@ class Planner {
   bool    recovery_valid_ = false;  // active-count change due at the next boundary
   int     recovery_n_     = 0;
   Phase   phase_[kMaxPhases];
-  std::map<int, int> history_;  // sequence to N in force at that boundary
+  std::map<int, int> history_;  // sequence to N in force at that boundary, last four
+  std::deque<int> order_;
 };
 
 }  // namespace planner_model
