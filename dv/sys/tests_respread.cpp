@@ -501,6 +501,10 @@ void respread(Env& env, const SpreadCase& c, const char* tag) {
   char name[80];
   std::snprintf(name, sizeof(name), "%s_complete_periods", tag);
   report.figure(name, static_cast<double>(fig.done), "periods");
+  if (fig.first_start >= 0) {
+    std::snprintf(name, sizeof(name), "%s_first_start", tag);
+    report.figure(name, static_cast<double>(fig.first_start), "periods after the change");
+  }
   std::snprintf(name, sizeof(name), "%s_min_carrier_gap", tag);
   report.figure(name, static_cast<double>(fig.min_gap), "fine steps");
   const int64_t last_change = static_cast<int64_t>(c.steps.size() - 1) * m;
