@@ -7,6 +7,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <string>
 
 namespace vp {
 
@@ -342,9 +343,12 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
       if (!turn_ok) {
         ++h.turn_bad;
         if (verbose && h.turn_bad <= 5) {
-          report.fail("%s to %s: tag %u turnaround %u, t3 - t2 = %lld fine steps gives %lld", up.name.c_str(),
-                      dn.name.c_str(), q.frame.seq, r.frame.corr, static_cast<long long>(turn),
-                      static_cast<long long>(to_units(turn, 0, fw) - half));
+          std::string want;
+          for (int32_t y : y_near(dn, (resp.launch_fine >> fw) - 21)) {
+            want += " " + std::to_string(to_units(turn, y, fw) - half) + " (y " + std::to_string(y) + ")";
+          }
+          report.fail("%s to %s: tag %u turnaround %u, t3 - t2 = %lld fine steps gives%s", up.name.c_str(),
+                      dn.name.c_str(), q.frame.seq, r.frame.corr, static_cast<long long>(turn), want.c_str());
         }
       }
 
