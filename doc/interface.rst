@@ -671,13 +671,15 @@ boundary. Once the block is locked, it is compared with the local N that was
 in force at the latched boundary of its window. The local N is recorded as
 each local boundary passes and is kept for the last four boundaries. A frame
 whose latched boundary has no record, because it has not passed since reset or
-since the last sequence jump, or lies further back, is not compared. On a
-mismatch the frame's active count applies at the next local boundary as a
-command does, with CMD_LATE. This recovers a module that missed a command.
-When such a late change and a pending command fall on the same boundary, the
-command is applied after it and wins. At the end of a long chain frame S − 1
-can be reported after boundary S. Its command then arms late and applies again
-at S + 1 with CMD_LATE, which leaves N unchanged.
+since the last sequence jump, or lies further back, is not compared. A
+sequence-jump frame is itself compared with the record of its latched
+boundary, and the records are cleared after it. On a mismatch the frame's
+active count applies at the next local boundary as a command does, with
+CMD_LATE. This recovers a module that missed a command. When such a late
+change and a pending command fall on the same boundary, the command is applied
+after it and wins. At the end of a long chain frame S − 1 can be reported
+after boundary S. Its command then arms late and applies again at S + 1 with
+CMD_LATE, which leaves N unchanged.
 
 8.3 Re-spread
 -------------
