@@ -66,11 +66,11 @@ void BlockModel::reset() {
   regs_[reg::kWinGrow] = one;
   regs_[reg::kGuard] = 96;
   regs_[reg::kHoldover] = 32;
-  regs_[reg::kLock] = (one / 2) | (4u << 16);
-  regs_[reg::kKpAcq] = 0x30000 | (22u << 24);
-  regs_[reg::kKiAcq] = 0x20000 | (23u << 24);
-  regs_[reg::kKpTrk] = 0x31EB8 | (25u << 24);
-  regs_[reg::kKiTrk] = 0x28F5C | (30u << 24);
+  regs_[reg::kLock] = (3 * one / 4) | (4u << 16);
+  regs_[reg::kKpAcq] = 0x20000 | (17u << 24);
+  regs_[reg::kKiAcq] = 0x20000 | (19u << 24);
+  regs_[reg::kKpTrk] = 0x31EB8 | (20u << 24);
+  regs_[reg::kKiTrk] = 0x28F5C | (25u << 24);
   regs_[reg::kIMax] = 0x20000000;
   regs_[reg::kRecip] = 139810 | ((8u + static_cast<uint32_t>(fine_w_)) << 24);
   regs_[reg::kPhaseCfg] = 0;
@@ -134,6 +134,12 @@ void BlockModel::reset() {
   locked_ = false;
   stepped_ = false;
   step_cv_ = false;
+  freq_stepped_ = false;
+  acq_updates_ = 0;
+  e_last_ = 0;
+  handover_ = 0;
+  after_freq_step_ = false;
+  thresh_restep_ = false;
   freq_settled_ = false;
   lock_count_ = 0;
   settle_count_ = 0;
@@ -166,7 +172,6 @@ void BlockModel::reset() {
   waiting_low_ = 0;
   planned_boundary_ = -1;
   respread_log_.clear();
-  n_history_.clear();
 
   phases_.assign(nph_, PhaseRun(static_cast<unsigned>(fine_w_)));
   for (auto& p : phases_) p.next_k = 0;
@@ -299,8 +304,9 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
       mask = 0;
       return true;
     case reg::kStatus: {
-      value = state_ | (locked_ ? 8u : 0u) | (n_ << 8) | (seq_now_ << 16) | (pidx_now_ << 24);
-      mask = 0x00FF3F0F;
+      value = state_ | (locked_ ? 8u : 0u) | (freq_settled_ ? 0x20u : 0u) | (n_ << 8) | (seq_now_ << 16) |
+              (pidx_now_ << 24);
+      mask = 0x00FF3F2F;
       if (state_ == kOff) mask &= ~0x3F00u;
       return true;
     }
@@ -543,10 +549,6 @@ void BlockModel::occur_valley(int64_t k, int64_t cycle) {
     last_boundary_k_ = k;
     last_boundary_z_ = v.z_int();
     boundary_commands(k, cycle);
-
-    // N in force at each of the last four boundaries (Violet-PWM Interface Specification, section 8.2)
-    n_history_.push_back({v.seq, n_});
-    if (n_history_.size() > 4) n_history_.pop_front();
     if (n_ != plan_n_ && locked_ && state_ != kAcquire) {
       ++ambiguities_;
       char text[160];
@@ -713,6 +715,12 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   w_eff_ = regs_.at(reg::kWin);
   stepped_ = true;
   step_cv_ = f.corr_valid;
+  freq_stepped_ = false;
+  after_freq_step_ = false;
+  thresh_restep_ = false;
+  acq_updates_ = 0;
+  e_last_ = 0;
+  freq_settled_ = false;
   lock_count_ = 0;
   settle_count_ = 0;
   have_last_e_ = false;
@@ -733,17 +741,84 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   notes_.push_back(text);
 }
 
-void BlockModel::accept(Pending& p, int64_t cycle) {
+// Steps of the servo move the phase only; the sequence stays with the window
+void BlockModel::shift_phase(int64_t cycle, int32_t e_full) {
+  for (int64_t k = next_occur_; k <= last_index(); ++k) {
+    Valley& v = valley(k);
+    const int64_t old_cycle = cycle_of(v.z_int());
+    if (old_cycle >= cycle && old_cycle <= cycle + kServoMax + kReportSlack) {
+      notes_.push_back("valley inside the step latency");
+    }
+    v.zq += int64_t{e_full} * (int64_t{1} << 24);
+  }
+}
+
+// Gain normalization L: bit length of M + n, n the reference valleys from the
+// window's boundary, included, to the cycle of the report
+unsigned BlockModel::gain_norm(const Pending& p) {
+  const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
+  auto bits = [](int64_t x) {
+    unsigned b = 0;
+    while (x) {
+      ++b;
+      x >>= 1;
+    }
+    return b;
+  };
+  int64_t n = next_occur_ - window_k_;
+  if (next_occur_ <= last_index() && cycle_of(valley(next_occur_).z_int()) == p.report) ++n;
+  return bits(m + std::max<int64_t>(0, n));
+}
+
+// Frequency step or re-step of a frame accepted in its window in ACQUIRE
+void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
   const Frame& f = p.dec.frame;
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(window_.zf),
                                     static_cast<unsigned>(fine_w_));
 
-  // A new step when CORR_VALID differs in ACQUIRE
-  if (state_ == kAcquire && f.corr_valid != step_cv_) {
-    window_active_ = false;
-    take_step(p, cycle);
-    return;
+  // Both steps move by the change of the error since the last loop update only
+  const int32_t drift = static_cast<int32_t>(static_cast<uint32_t>(r.e_full) - static_cast<uint32_t>(e_last_));
+  shift_phase(cycle, drift);
+  arrival_ = r.c_f + e_last_;
+  w_eff_ = regs_.at(reg::kWin);
+  step_cv_ = f.corr_valid;
+  lock_count_ = 0;
+  misses_ = 0;
+  phase_err_ = r.e_full;
+  n_ = f.n_active;
+  arm_command(f, cycle);
+  if (frequency) {
+    // I grows by D/M through R(M) = round(2^(17 + L_M) / M), and P becomes P_NOM + I
+    freq_stepped_ = true;
+    freq_settled_ = true;
+    after_freq_step_ = true;
+    const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
+    unsigned l_m = 0;
+    while ((int64_t{1} << l_m) < m) ++l_m;
+    Gain ki;
+    ki.mant = static_cast<uint32_t>(round_div(int64_t{1} << (17 + l_m), m));
+    ki.shift = 17 + l_m;
+    Gain recip;
+    recip.mant = regs_.at(reg::kRecip) & 0x3FFFF;
+    recip.shift = (regs_.at(reg::kRecip) >> 24) & 0x3F;
+    const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
+    servo_update(servo_, static_cast<int32_t>(saturate(drift, 18)), Gain{}, ki, p_nom, regs_.at(reg::kIMax), recip,
+                 period_w_);
+    y_log_.push_back({p.report - 2, servo_.freq_est});
+    stage(p.report - 1, p.report + kReportSlack + kServoMax, servo_.period);
   }
+  char text[160];
+  std::snprintf(text, sizeof(text), "%s at cycle %lld: e_full %d, seq %u, A %lld, Zf %lld, ts %u, corr %u",
+                frequency ? "frequency step" : "re-step", static_cast<long long>(cycle), r.e_full, f.seq,
+                static_cast<long long>(arrival_), static_cast<long long>(window_.zf), p.ts, f.corr);
+  notes_.push_back(text);
+  end_window(cycle, f.corr_valid ? 0 : 1);
+}
+
+void BlockModel::accept(Pending& p, int64_t cycle) {
+  const Frame& f = p.dec.frame;
+  const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(window_.zf),
+                                    static_cast<unsigned>(fine_w_));
 
   arrival_ = wrap32(static_cast<int64_t>(p.ts) - window_.zf);
   w_eff_ = regs_.at(reg::kWin);
@@ -773,35 +848,49 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   // Phase count
   if (state_ == kAcquire) {
     n_ = f.n_active;
-  } else {
-    // Compared only with a boundary recorded since reset and since the last jump
-    bool recorded = false;
-    unsigned n_then = 0;
-    for (const auto& h : n_history_) {
-      if (h.first == window_.seq) {
-        recorded = true;
-        n_then = h.second;
-      }
+  } else if (f.n_active != n_ && !(cmd_pending_ && cmd_n_ == f.n_active)) {
+    mismatch_pending_ = true;
+    mismatch_n_ = f.n_active;
+  }
+  arm_command(f, cycle);
+
+  // Frequency step on the first window after the phase step, then re-steps
+  // on a change of CORR_VALID or a large error
+  const int32_t thresh = static_cast<int32_t>(regs_.at(reg::kLock) & 0xFFFF);
+  if (state_ == kAcquire) {
+    const bool over = std::llabs(int64_t{r.e_full}) >= 2 * int64_t{thresh};
+    bool frequency = false;
+    bool step = true;
+    if (!freq_stepped_) {
+      frequency = true;
+    } else if (after_freq_step_) {
+      after_freq_step_ = false;
+    } else if (f.corr_valid != step_cv_) {
+      thresh_restep_ = false;
+    } else if (over) {
+      // An error that returns right after a re-step on the threshold is a frequency error
+      frequency = thresh_restep_;
+      thresh_restep_ = !thresh_restep_;
+    } else {
+      step = false;
+      thresh_restep_ = false;
     }
-    if (recorded && f.n_active != n_then && !(cmd_pending_ && cmd_n_ == f.n_active)) {
-      mismatch_pending_ = true;
-      mismatch_n_ = f.n_active;
+    if (step) {
+      window_step(p, cycle, frequency);
+      return;
     }
   }
-
-  // The jump frame is compared with the old record, later frames of earlier boundaries are not
-  if (f.seq != window_.seq) n_history_.clear();
-  arm_command(f, cycle);
 
   // Servo
   const int64_t lo = p.report - 2;
   const int64_t hi = p.report + kReportSlack;
+  const unsigned norm = gain_norm(p);
   if (state_ == kAcquire) {
-    servo_job(lo, hi, p, false, window_.zf);
+    servo_job(lo, hi, p, false, window_.zf, norm);
     have_last_e_ = true;
-    if (f.corr_valid && std::abs(r.e) < static_cast<int32_t>(regs_.at(reg::kLock) & 0xFFFF)) {
+    if (f.corr_valid && std::abs(r.e) < thresh) {
       ++lock_count_;
-    } else {
+    } else if (std::abs(r.e) >= thresh) {
       lock_count_ = 0;
     }
     misses_ = 0;
@@ -810,13 +899,20 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
       state_ = kTrack;
       locked_ = true;
       lock_cycle_ = cycle;
+      handover_ = 0;
       raise(kEvLock, cycle);
     }
     end_window(cycle, f.corr_valid ? 0 : 1);
     return;
   }
   if (f.corr_valid) {
-    servo_job(lo, hi, p, true, window_.zf);
+    // The first 12 updates after lock use the acquire gains divided by 2^(1 + floor(h/4))
+    if (handover_ < 12) {
+      servo_job(lo, hi, p, false, window_.zf, norm + 1 + handover_ / 4);
+      ++handover_;
+    } else {
+      servo_job(lo, hi, p, true, window_.zf, norm);
+    }
     state_ = kTrack;
     misses_ = 0;
     end_window(cycle, 0);
@@ -826,14 +922,15 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   no_update(cycle);
 }
 
-void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf) {
+void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf,
+                           unsigned norm) {
   const Frame& f = p.dec.frame;
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
                                     static_cast<unsigned>(fine_w_));
   auto gain = [&](uint32_t addr) {
     Gain g;
     g.mant = regs_.at(addr) & 0x3FFFF;
-    g.shift = (regs_.at(addr) >> 24) & 0x3F;
+    g.shift = std::min<unsigned>(((regs_.at(addr) >> 24) & 0x3F) + (addr == reg::kRecip ? 0 : norm), 63);
     return g;
   };
   const Gain kp = gain(track ? reg::kKpTrk : reg::kKpAcq);
@@ -842,6 +939,7 @@ void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p,
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_update(servo_, r.e, kp, ki, p_nom, regs_.at(reg::kIMax), recip, period_w_);
   y_log_.push_back({cycle_lo, servo_.freq_est});
+  e_last_ = r.e_full;
   stage(cycle_lo + 1, cycle_hi + kServoMax, servo_.period);
   phase_err_ = r.e_full;
 
@@ -883,6 +981,10 @@ void BlockModel::outcome_miss(int64_t cycle) {
     stage(cycle + 1, cycle + kServoMax, held_period(servo_.integ, p_nom, period_w_));
     lock_count_ = 0;
     ++misses_;
+    if (stepped_ && !freq_stepped_) {
+      stepped_ = false;
+      next_window_k_ = -1;
+    }
     if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) enter_los(cycle);
     return;
   }

@@ -141,6 +141,7 @@ class BlockModel {
   unsigned state() const { return state_; }
   bool locked() const { return locked_; }
   bool stepped() const { return stepped_; }
+  bool freq_settled() const { return freq_settled_; }
   unsigned n_active() const { return n_; }
   unsigned local_seq() const { return seq_now_; }
   uint32_t events() const { return events_; }
@@ -244,6 +245,9 @@ class BlockModel {
   void maybe_start_window(int64_t cycle);
   void report(Pending& p, int64_t cycle);
   void take_step(Pending& p, int64_t cycle);
+  void window_step(Pending& p, int64_t cycle, bool frequency);
+  void shift_phase(int64_t cycle, int32_t e_full);
+  unsigned gain_norm(const Pending& p);
   void accept(Pending& p, int64_t cycle);
   void outcome_miss(int64_t cycle);
   void end_window(int64_t cycle, int outcome);
@@ -253,7 +257,7 @@ class BlockModel {
   void enter_off(int64_t cycle);
   void raise(unsigned ev, int64_t cycle);
   void count(unsigned idx);
-  void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf);
+  void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf, unsigned norm);
 
   // Planner and phases
   void arm_command(const Frame& f, int64_t cycle);
@@ -307,6 +311,12 @@ class BlockModel {
   bool locked_ = false;
   bool stepped_ = false;
   bool step_cv_ = false;
+  bool freq_stepped_ = false;  // the frame after the phase step has taken the frequency step
+  unsigned acq_updates_ = 0;   // acquire updates since the frequency step
+  int32_t e_last_ = 0;         // e_full of the last loop update, 0 after a phase or frequency step
+  unsigned handover_ = 0;      // updates since lock, up to 12
+  bool after_freq_step_ = false;  // the next accepted frame takes a re-step
+  bool thresh_restep_ = false;    // the last accepted frame took a re-step on the threshold
   bool freq_settled_ = false;
   unsigned lock_count_ = 0;
   unsigned settle_count_ = 0;
@@ -351,7 +361,6 @@ class BlockModel {
   unsigned waiting_low_ = 0;
   int64_t planned_boundary_ = -1;
   std::vector<RespreadRecord> respread_log_;
-  std::deque<std::pair<unsigned, unsigned>> n_history_;  // sequence and N of the last boundaries
 
   // Phases
   std::vector<PhaseRun> phases_;

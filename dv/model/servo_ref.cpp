@@ -26,7 +26,7 @@ int64_t clamp(int64_t value, int64_t lo, int64_t hi) {
 int64_t corr_to_fine(uint32_t corr, int32_t freq_est, unsigned fine_w) {
   const int64_t corr_v = corr & 0xFFFFFFu;
   const int64_t c_loc = corr_v + floor_shift((corr_v >> 6) * int64_t{freq_est}, 22);
-  return floor_shift(c_loc + (int64_t{1} << (6 - fine_w)), 7 - fine_w);
+  return floor_shift(c_loc, 7 - fine_w);
 }
 
 ServoResult phase_error(uint32_t ts, uint32_t corr, int32_t freq_est, uint32_t zf, unsigned fine_w) {

@@ -198,8 +198,8 @@ void selftest_loop(Env& env) {
 
   // Arithmetic corner cases
   CHECK(corr_to_fine(0, 0, 5) == 0, "zero correction");
-  CHECK(corr_to_fine(4, 0, 5) == 1, "rounding of 4/4");
-  CHECK(corr_to_fine(1, 0, 5) == 0 && corr_to_fine(2, 0, 5) == 1, "round half up");
+  CHECK(corr_to_fine(4, 0, 5) == 1, "4/4 is one fine step");
+  CHECK(corr_to_fine(3, 0, 5) == 0 && corr_to_fine(7, 0, 5) == 1, "rounded down");
   CHECK(gain_term({0x20000, 23}, -1) == -(int64_t{0x20000} << 1), "negative gain term");
   CHECK(gain_term({0x28F5C, 30}, -1) == -2622, "floor of negative right shift %lld",
         static_cast<long long>(gain_term({0x28F5C, 30}, -1)));
