@@ -138,7 +138,7 @@ module vp_regs
       win_grow: 20'(1 << FINE_W),
       guard: 16'd96,
       holdover_limit: 8'd32,
-      lock_thresh: 16'(3 << (FINE_W - 2)),
+      lock_thresh: 16'(1 << FINE_W),
       lock_count: 4'd4,
       kp_acq: '{shift: 6'd17, mant: 18'h20000},
       ki_acq: '{shift: 6'd19, mant: 18'h20000},

@@ -52,8 +52,9 @@ module vp_servo
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned THRESH_W = 16;
 
-  // Frequency step: I grows by e / M, as a gain of R(M) shifted by 17 + L_M
-  localparam logic [SHIFT_W-1:0] FSTEP_SHIFT = SHIFT_W'(17);
+  // Frequency step: I grows by e / 2M, the drift of two frames, as a gain of
+  // R(M) shifted by 18 + L_M
+  localparam logic [SHIFT_W-1:0] FSTEP_SHIFT = SHIFT_W'(18);
 
   // ===========================================================================
   // Sequencer states

@@ -22,6 +22,7 @@ module vp_sync_acq
 
     // Steps and results from the sync state machine
     input logic phase_step_i,
+    input logic fwait_take_i,
     input logic fstep_take_i,
     input logic fstep_miss_i,
     input logic fstep_done_i,
@@ -34,6 +35,7 @@ module vp_sync_acq
     input logic off_i,
 
     // Acquisition state
+    output logic      fwait_o,
     output logic      fstep_due_o,
     output logic      restep_due_o,
     output logic      freq_settled_o,
@@ -56,6 +58,8 @@ module vp_sync_acq
   // State
   // ===========================================================================
 
+  logic              fwait_q;
+  logic              fwait_d;
   logic              fstep_due_q;
   logic              fstep_due_d;
   logic              restep_due_q;
@@ -74,7 +78,7 @@ module vp_sync_acq
   logic [ LEN_W-1:0] len_q;
 
   // verilog_format: off
-  localparam int unsigned STEP_FLOPS   = $bits(fstep_due_q) + $bits(restep_due_q) +
+  localparam int unsigned STEP_FLOPS   = $bits(fwait_q) + $bits(fstep_due_q) + $bits(restep_due_q) +
                                          $bits(freq_q) + $bits(cal_go_q) + $bits(hand_q) +
                                          $bits(hand_on_q);
   localparam int unsigned SPAN_FLOPS   = $bits(stage_q) + $bits(frames_q) + $bits(pidx_one_q) +
@@ -126,6 +130,7 @@ module vp_sync_acq
   // ===========================================================================
 
   always_comb begin
+    fwait_d = fwait_q;
     fstep_due_d = fstep_due_q;
     restep_due_d = restep_due_q;
     freq_d = freq_q;
@@ -142,14 +147,21 @@ module vp_sync_acq
       hand_on_d = (hand_q != HAND_UPDATES - 1'b1);
     end
 
-    // Phase step from step mode: the next accepted frame takes the frequency step
+    // Phase step from step mode: the frame of the second window after it takes
+    // the frequency step, over the drift of two frames
     if (phase_step_i) begin
-      fstep_due_d = 1'b1;
+      fwait_d = 1'b1;
       restep_due_d = 1'b0;
       freq_d = 1'b0;
     end
 
+    if (fwait_take_i) begin
+      fwait_d = 1'b0;
+      fstep_due_d = 1'b1;
+    end
+
     if (fstep_take_i || fstep_miss_i) begin
+      fwait_d = 1'b0;
       fstep_due_d = 1'b0;
     end
 
@@ -168,6 +180,7 @@ module vp_sync_acq
     end
 
     if (clear_i) begin
+      fwait_d = 1'b0;
       fstep_due_d = 1'b0;
       restep_due_d = 1'b0;
       freq_d = 1'b0;
@@ -185,7 +198,7 @@ module vp_sync_acq
 
   assign span = frames_q + SUM_W'(pidx_one_q);
 
-  assign gate_en = judge_i || stage_q || phase_step_i || fstep_take_i || fstep_miss_i ||
+  assign gate_en = judge_i || stage_q || phase_step_i || fwait_take_i || fstep_take_i || fstep_miss_i ||
       fstep_done_i || restep_take_i || window_miss_i || trk_result_i || lock_i || clear_i ||
       (off_i && cal_go_q);
 
@@ -200,6 +213,7 @@ module vp_sync_acq
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
+      fwait_q <= 1'b0;
       fstep_due_q <= 1'b0;
       restep_due_q <= 1'b0;
       freq_q <= 1'b0;
@@ -211,6 +225,7 @@ module vp_sync_acq
       pidx_one_q <= '0;
       len_q <= '0;
     end else begin
+      fwait_q <= fwait_d;
       fstep_due_q <= fstep_due_d;
       restep_due_q <= restep_due_d;
       freq_q <= freq_d;
@@ -237,6 +252,7 @@ module vp_sync_acq
   assign loop_adj = (GAIN_ADJ_W + 1)'(len_q) +
       (hand_on_q ? (GAIN_ADJ_W + 1)'(hand_q[HAND_W-1:2]) + 1'b1 : '0);
 
+  assign fwait_o = fwait_q;
   assign fstep_due_o = fstep_due_q;
   assign restep_due_o = restep_due_q;
   assign freq_settled_o = freq_q;

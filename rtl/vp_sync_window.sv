@@ -329,6 +329,8 @@ module vp_sync_window
   logic      trk_result;
   logic      handover;
   logic      acq_clear;
+  logic      fwait;
+  logic      fwait_take;
   logic      fstep_due;
   logic      freq_settled;
   gain_adj_t loop_adj;
@@ -345,6 +347,7 @@ module vp_sync_window
       .pidx_i        (pidx_i),
       .win_seq_i     (span_seq),
       .phase_step_i  (phase_step),
+      .fwait_take_i  (fwait_take),
       .fstep_take_i  (fstep_take),
       .fstep_miss_i  (fstep_miss),
       .fstep_done_i  (fstep_done),
@@ -355,6 +358,7 @@ module vp_sync_window
       .lock_i        (lock_reached),
       .clear_i       (acq_clear),
       .off_i         (!cfg_i.en),
+      .fwait_o       (fwait),
       .fstep_due_o   (fstep_due),
       .restep_due_o  (restep_due),
       .freq_settled_o(freq_settled),
@@ -431,6 +435,7 @@ module vp_sync_window
     no_update = 1'b0;
     lock_clear = 1'b0;
     phase_step = 1'b0;
+    fwait_take = 1'b0;
     fstep_take = 1'b0;
     fstep_miss = 1'b0;
     fstep_done = 1'b0;
@@ -546,7 +551,14 @@ module vp_sync_window
           if (state_q == ST_ACQUIRE) begin
             weff_d = span_win;
             step_arr_d = arr_win;
-            if (fstep_due) begin
+            if (fwait) begin
+              // First window after the phase step: the arrival only, P held
+              req_d.kind = SJ_HOLD;
+              arrival_d  = stime_t'(arr_win);
+              seq_load_d = is_jump;
+              rpt_arm_d  = 1'b1;
+              fwait_take = 1'b1;
+            end else if (fstep_due) begin
               req_d.kind = SJ_ACQ;
               req_d.fstep = 1'b1;
               rpt_d.win_seq = res_q.frame.seq;
@@ -591,8 +603,8 @@ module vp_sync_window
             window_miss = 1'b1;
             miss_cnt_d  = miss_cnt_inc;
             enter_los   = limit_hit;
-            // The first window after the phase step missed, so wait for a step again
-            if (fstep_due) begin
+            // A window before the frequency step missed, so wait for a step again
+            if (fwait || fstep_due) begin
               stepped_d  = 1'b0;
               fstep_miss = 1'b1;
             end

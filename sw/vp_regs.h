@@ -270,7 +270,7 @@
 #define VP_WIN_GROW_RESET(fine_w)  (1u << (fine_w))
 #define VP_GUARD_RESET             96u
 #define VP_HOLDOVER_RESET          32u
-#define VP_LOCK_RESET(fine_w)      ((4u << VP_LOCK_COUNT_SHIFT) | (3u << ((fine_w) - 2u)))
+#define VP_LOCK_RESET(fine_w)      ((4u << VP_LOCK_COUNT_SHIFT) | (1u << (fine_w)))
 #define VP_KP_ACQ_RESET            ((17u << VP_GAIN_SHIFT_SHIFT) | 0x20000u)
 #define VP_KI_ACQ_RESET            ((19u << VP_GAIN_SHIFT_SHIFT) | 0x20000u)
 #define VP_KP_TRK_RESET            ((20u << VP_GAIN_SHIFT_SHIFT) | 0x31EB8u)

@@ -113,7 +113,7 @@ Trace Servo::run(const Config &cfg, const Request &req) {
     uint32_t lm = 0;
     while ((1u << lm) < m) ++lm;
     uint64_t num = 1ull << (17 + lm);
-    ki = {static_cast<uint32_t>((2 * num + m) / (2 * m)), 17};
+    ki = {static_cast<uint32_t>((2 * num + m) / (2 * m)), 18};
     adj = static_cast<int>(lm);
     kp.mant = 0;
     step_ = true;

@@ -78,7 +78,7 @@ class Bench {
     c.ki_trk = {0x28F5C, 25};
     c.i_max = 0x20000000;
     c.recip = {139810, static_cast<uint32_t>(8 + fine_w_)};
-    c.lock_thresh = 3u << (fine_w_ - 2);
+    c.lock_thresh = 1u << fine_w_;
     c.frame_m = 16;
     return c;
   }
