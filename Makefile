@@ -304,7 +304,7 @@ formal-lint:
 # Flop count of synthesis against the clock gates' FLOPS parameters
 # =============================================================================
 
-.PHONY: flop-list flop-check
+.PHONY: flop-list flop-check flop-table
 
 # Every flop that synthesis keeps, with its clock gate
 flop-list:
@@ -314,3 +314,11 @@ flop-list:
 # table of the power test
 flop-check: $(BUILD)/sys/Vsys
 	python3 dv/power/flop_check.py --nph $(NPH) --fine-w $(FINE_W) --build $(BUILD)
+
+# The flop table of the power test rewritten from synthesis at every build,
+# after an RTL change that adds or removes flops
+flop-table:
+	@for c in $(BUILD_COMBOS); do \
+	  python3 dv/power/flop_check.py --nph $${c%_*} --fine-w $${c#*_} \
+	    --build $(BUILD)/flops_$$c --write || exit 1; \
+	done

@@ -236,7 +236,8 @@ namespace {
 
 void walk_modules(vpiHandle module, std::vector<std::string>& out) {
   out.push_back(vpi_get_str(vpiFullName, module));
-  if (vpiHandle it = vpi_iterate(vpiModule, module)) {
+  // Generate scopes too, so that a gate inside a generate loop is found
+  if (vpiHandle it = vpi_iterate(vpiInternalScope, module)) {
     while (vpiHandle child = vpi_scan(it)) walk_modules(child, out);
   }
 }

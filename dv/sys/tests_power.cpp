@@ -49,7 +49,10 @@ void enabled_flops(Env& env) {
   b.hook();
   b.enable();
   CHECK(b.wait_lock(300) > 0, "no lock");
-  b.run_frames(4);
+
+  // Registers are compared with the model by the lock and tracking tests;
+  // here the frames only run
+  b.run_frames(4, false);
   Dut& d = *b.dut;
 
   const FlopCount* row = flop_count(d);
@@ -70,7 +73,7 @@ void enabled_flops(Env& env) {
   const int64_t samples0 = d.gated_samples;
   const std::vector<int64_t> gate_cycles0 = d.gate_enabled_cycles;
   const int64_t beats_waiting0 = static_cast<int64_t>(d.beats_waiting());
-  b.run_frames(32);
+  b.run_frames(32, false);
   d.per_cycle.clear();
   const double enabled = d.gated_enabled - enabled0;
   const double samples = static_cast<double>(d.gated_samples - samples0);
