@@ -978,8 +978,8 @@ software writes a nonzero HOP_DEFAULT, which also makes the hop complete for
 CORR_VALID (section 12.1). Each of its runs fails after RETRY + 1 exchanges,
 one per frame, with ``dn_rx_en_o`` high for TIMEOUT + 1 cycles in each, so
 with the reset values at 1 MHz and M = 16 the down receiver is on for 18,441
-of every 560,640 cycles (3.3 %). A module below that comes up later is calibrated
-within 64 frames plus one run (1,168 periods at M = 16). The first run of a
+of every 560,640 cycles (3.3 %). A module below that comes up later is
+calibrated within 64 frames plus one run (1,168 periods at M = 16). The first run of a
 cold chain is not delayed by this, because its responders are on from the
 start and answer with SETTLED clear, which uses no retry.
 

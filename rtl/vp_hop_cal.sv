@@ -71,6 +71,10 @@ module vp_hop_cal
   localparam int unsigned TURN_W = MT_SHORT_W;
   localparam int unsigned HOLD_W = $clog2(CAL_HOLD_CYCLES + 1);
 
+  // Frames between a failed first run and its repeat
+  localparam int unsigned REPEAT_FRAMES = 64;
+  localparam int unsigned BACKOFF_W = $clog2(REPEAT_FRAMES + 1);
+
   // Cycles from the cycle that takes the turnaround to the launch, which
   // answers a request reported in cycle r at r + 22
   localparam int unsigned LAUNCH_LEAD = 21;
@@ -117,6 +121,7 @@ module vp_hop_cal
     logic                 rtt_ok;
     logic                 have_good;
     logic                 ended;
+    logic [BACKOFF_W-1:0] backoff;
     corr_t                hop_good;
     logic                 ev_done;
     logic                 ev_fail;
@@ -144,6 +149,7 @@ module vp_hop_cal
 
   logic                         start;
   logic                         repeat_run;
+  logic                         sync_seen;
   logic                         resp_seen;
   logic                         resp_valid;
   logic                         resp_match;
@@ -167,7 +173,10 @@ module vp_hop_cal
 
   // A failed run is repeated until one is done, unless software has set a
   // default hop delay
-  assign repeat_run = req_q.ended && !req_q.have_good && (cfg_i.hop_default == '0);
+  assign sync_seen = up_done_i && up_result_i.crc_ok && up_result_i.code_ok && up_result_i.ts_ok &&
+      (up_result_i.frame.ftype == FT_SYNC);
+  assign repeat_run = req_q.ended && !req_q.have_good && (cfg_i.hop_default == '0) &&
+      (req_q.backoff == '0);
   assign start = (req_q.state == CAL_IDLE) &&
       (cfg_i.cal_start || (freq_settled_i && !req_q.auto_done) || repeat_run);
 
@@ -230,6 +239,9 @@ module vp_hop_cal
     req_d.ev_done   = 1'b0;
     req_d.ev_fail   = 1'b0;
     req_d.auto_done = req_q.auto_done || freq_settled_i;
+    if ((req_q.backoff != '0) && sync_seen) begin
+      req_d.backoff = req_q.backoff - 1'b1;
+    end
 
     unique case (req_q.state)
       CAL_IDLE: begin
@@ -243,6 +255,7 @@ module vp_hop_cal
           req_d.timeout    = cfg_i.cal_timeout;
           req_d.exch       = '0;
           req_d.retries    = '0;
+          req_d.backoff    = '0;
         end
       end
 
@@ -324,6 +337,7 @@ module vp_hop_cal
         req_d.busy    = 1'b0;
         req_d.ended   = 1'b1;
         req_d.ev_fail = 1'b1;
+        req_d.backoff = BACKOFF_W'(REPEAT_FRAMES);
       end else begin
         req_d.state      = CAL_ISSUE;
         req_d.issue_sync = 1'b1;
@@ -340,6 +354,7 @@ module vp_hop_cal
   // While a response is awaited only the timer runs, so a run that repeats at
   // the end of a chain costs little
   assign req_gate_en = start || (freq_settled_i && !req_q.auto_done) ||
+      ((req_q.backoff != '0) && sync_seen) ||
       !(req_q.state inside {CAL_IDLE, CAL_LAUNCH, CAL_WAIT}) || cal_launch_i ||
       ((req_q.state == CAL_WAIT) && (dn_done_i || (timer_q == '0))) || req_q.ev_done ||
       req_q.ev_fail;
@@ -390,7 +405,7 @@ module vp_hop_cal
   assign cal_req_o      = (req_q.state == CAL_ISSUE);
   assign cal_req_sync_o = req_q.issue_sync;
   assign cal_req_tag_o  = req_q.tag;
-  assign dn_rx_en_o     = req_q.busy;
+  assign dn_rx_en_o     = (req_q.state == CAL_WAIT);
   assign hop_delay_o    = req_q.have_good ? req_q.hop_good : cfg_i.hop_default;
   assign cal_valid_o    = req_q.have_good || (cfg_i.hop_default != '0);
   assign cal_busy_o     = req_q.busy;
