@@ -123,7 +123,7 @@ module vp_servo
   localparam int unsigned MUL_UPPER_W = 24;
   localparam int unsigned MUL_STAGE_FLOPS = MUL_P_W + MUL_UPPER_W + 1 + MUL_P_W + 2;
   localparam int unsigned MUL_FLOPS = MUL_A_W + MUL_B_W + 1 + MUL_STAGE_FLOPS;
-  localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 7;
+  localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 9;
   localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
       GAIN_ADJ_W + 1;
   localparam int unsigned RESULT_FLOPS = 4 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 4;
@@ -488,6 +488,16 @@ module vp_servo
   // An acquire update with a large error becomes a re-step
   assign kind_d = accept ? req_i.kind : to_restep ? SJ_STEP : kind_q;
 
+  // The 32-bit subtractions load from flops decoded a state ahead, to keep
+  // the state decode off their carry chains
+  logic err_load_d;
+  logic err_load_q;
+  logic drift_load_d;
+  logic drift_load_q;
+
+  assign err_load_d = (accept && req_i.kind != SJ_HOLD) || (state_q == SV_CORR_ADD);
+  assign drift_load_d = (state_q == SV_ERR) && (kind_q == SJ_ACQ || restep_q);
+
   assign slice_en_d = state_d inside {SV_I_LOW, SV_I_HIGH, SV_P_LOW, SV_P_HIGH, SV_KP_LOW,
                                       SV_KP_HIGH};
   assign slice_high_d = state_d inside {SV_I_HIGH, SV_P_HIGH, SV_KP_HIGH};
@@ -511,7 +521,7 @@ module vp_servo
       corr_q <= req_i.corr;
       adj_q <= req_i.gain_adj;
       handover_q <= req_i.handover && (req_i.kind == SJ_TRK);
-    end else if (state_q == SV_CORR_WAIT || state_q == SV_ERR) begin
+    end else if (err_load_q) begin
       err_q <= err_diff;
     end
 
@@ -529,7 +539,7 @@ module vp_servo
     end
 
     // Drift since the last loop update, for re-steps and frequency steps
-    if (state_q == SV_CHECK) begin
+    if (drift_load_q) begin
       drift_q <= err_q - e_last_q;
     end
 
@@ -556,6 +566,8 @@ module vp_servo
     if (!rst_ni) begin
       state_q <= SV_IDLE;
       slice_en_q <= 1'b0;
+      err_load_q <= 1'b0;
+      drift_load_q <= 1'b0;
       slice_high_q <= 1'b0;
       kind_q <= SJ_STEP;
       fstep_q <= 1'b0;
@@ -576,6 +588,8 @@ module vp_servo
     end else begin
       state_q <= state_d;
       slice_en_q <= slice_en_d;
+      err_load_q <= err_load_d;
+      drift_load_q <= drift_load_d;
       slice_high_q <= slice_high_d;
       kind_q <= kind_d;
       if (accept) begin
