@@ -50,10 +50,8 @@ void long_chain_seq(Env& env) {
   });
   b.start();
 
-  // Kp is halved and Ki quartered in acquire. With the frame ending past the
-  // next boundary d exceeds M, and the reset pair then has a pole at 1.06.
-  env.write(*b.dut, reg::kKpAcq, (23u << 24) | 0x30000u);
-  env.write(*b.dut, reg::kKiAcq, (25u << 24) | 0x20000u);
+  // Reset gains: the frame ends past the next boundary (d > M), which the
+  // servo's normalization by the frame delay keeps stable
   report.figure("long_chain_link_delay", s.delay_ns, "ns");
   report.figure("long_chain_corr", b.link->hop_correction(), "units of 2^-7 coarse step");
   b.enable();
