@@ -195,10 +195,11 @@ below. The measured figures are in the README.
        four-hop chain
      - make test
      - sys/track_from_lock and sys/track_4000 (one hop), sys/chain_2 (two
-       hops), sys/chain_4 (four hops)
+       hops), sys/chain_4_m8 and sys/chain_4_m16 (four hops, three seeds)
    * - lock from cold under 200 periods
      - make test
-     - sys/lock_cold_m8, sys/lock_cold_m16
+     - sys/lock_cold_m8, sys/lock_cold_m16, and the whole chain in
+       sys/chain_4_m8, sys/chain_4_m16 and sys/chain_8
    * - holdover error under 1 ns after 16 missed frames
      - make test
      - sys/holdover_16
@@ -208,7 +209,7 @@ below. The measured figures are in the README.
        sys/respread_period, and unit/planner respread_8_to_3
    * - link front end on under 15 % at 1 MHz, M = 16
      - make test
-     - sys/rx_on_time
+     - sys/rx_on_time, and every module of sys/chain_4_m16 after calibration
    * - under 5 % of flops clocked per cycle outside carrier counters and link
        samplers
      - make test
