@@ -233,7 +233,14 @@ module vp_forwarder
   // Clock gate
   // ===========================================================================
 
-  localparam int unsigned GATED_FLOPS = $bits(fwd_t) + CORR_W;
+  // Synthesis keeps only the low RES_W bits of ts_lead, which the residence
+  // reads, and drops the held frame's type and CAL_FOLLOWS, which are constant
+  // or replaced
+  localparam int unsigned GATED_FLOPS = $bits(
+      fwd_t
+  ) + CORR_W - (TIME_W - RES_W) - $bits(
+      frame_type_e
+  ) - 1;
 
   assign gate_en = sync_take || (fwd_q.state != FWD_IDLE) || req_send || fwd_q.req_fly || cal_req_i;
 

@@ -162,7 +162,7 @@ module vp_hop_cal
   logic signed [    DIFF_W-1:0] hop_shifted;
 
   // Exchange and run data, in flops without reset that each run loads first
-  time_t                        t1_q;
+  coarse_t                      t1_q;
   time_t                        t4_q;
   logic        [     RTT_W-1:0] rtt_q;
   corr_t                        resp_turn_q;
@@ -186,7 +186,8 @@ module vp_hop_cal
   assign resp_match = resp_valid && (dn_result_i.frame.ftype == FT_CAL_RESP) &&
       (dn_result_i.frame.seq == req_q.tag);
   assign resp_settled = dn_result_i.frame.corr_valid;
-  assign rtt_full = t4_q - t1_q;
+  // A request leaves at a clock edge, so t1 has no fine part
+  assign rtt_full = t4_q - {t1_q, {FINE_W{1'b0}}};
   assign rtt_fits = (rtt_full[TIME_W-1:RTT_W] == '0);
 
   // A timed-out, corrupted or impossible response costs a retry
@@ -210,7 +211,7 @@ module vp_hop_cal
 
   always_ff @(posedge req_clk) begin
     if ((req_q.state == CAL_LAUNCH) && cal_launch_i) begin
-      t1_q <= cal_t1_i;
+      t1_q <= cal_t1_i[TIME_W-1:FINE_W];
     end
     if (resp_seen && resp_match && resp_settled) begin
       t4_q        <= dn_result_i.ts;
@@ -348,8 +349,8 @@ module vp_hop_cal
     end
   end
 
-  localparam int unsigned REQ_DATA_FLOPS = 2 * TIME_W + RTT_W + CORR_W + SUM_RTT_W + SUM_TURN_W + FREQ_W +
-      DIFF_W;
+  localparam int unsigned REQ_DATA_FLOPS = COARSE_W + TIME_W + RTT_W + CORR_W + SUM_RTT_W + SUM_TURN_W +
+      FREQ_W + DIFF_W;
 
   // While a response is awaited only the timer runs, so a run that repeats at
   // the end of a chain costs little
@@ -516,10 +517,14 @@ module vp_hop_cal
     endcase
   end
 
+  // The turnaround reads only the low TURN_W bits of ts_lead, and synthesis
+  // keeps no more of it, because the rest feeds assertions alone
+  localparam int unsigned RSP_FLOPS = $bits(rsp_t) - (TIME_W - TURN_W);
+
   assign rsp_gate_en = rsp_take || (rsp_q.state != RSP_IDLE) || (rsp_q.hold != '0);
 
   vp_clock_gate #(
-      .FLOPS($bits(rsp_t))
+      .FLOPS(RSP_FLOPS)
   ) u_rsp_gate (
       .clk_i    (clk_i),
       .en_i     (rsp_gate_en),
@@ -568,6 +573,7 @@ module vp_hop_cal
 
   assign unused_inputs = ^{
     req_mt_rsp_i.grant,
+    cal_t1_i[FINE_W-1:0],
     cfg_i.en,
     cfg_i.gate_en,
     cfg_i.p_nom,
