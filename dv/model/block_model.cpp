@@ -66,7 +66,7 @@ void BlockModel::reset() {
   regs_[reg::kWinGrow] = one;
   regs_[reg::kGuard] = 96;
   regs_[reg::kHoldover] = 32;
-  regs_[reg::kLock] = (3 * one / 4) | (4u << 16);
+  regs_[reg::kLock] = one | (4u << 16);
   regs_[reg::kKpAcq] = 0x20000 | (17u << 24);
   regs_[reg::kKiAcq] = 0x20000 | (19u << 24);
   regs_[reg::kKpTrk] = 0x31EB8 | (20u << 24);
@@ -138,6 +138,7 @@ void BlockModel::reset() {
   acq_updates_ = 0;
   e_last_ = 0;
   handover_ = 0;
+  a_set_ = false;
   after_freq_step_ = false;
   thresh_restep_ = false;
   freq_settled_ = false;
@@ -716,6 +717,7 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   stepped_ = true;
   step_cv_ = f.corr_valid;
   freq_stepped_ = false;
+  a_set_ = false;
   after_freq_step_ = false;
   thresh_restep_ = false;
   acq_updates_ = 0;
@@ -788,7 +790,7 @@ void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
   n_ = f.n_active;
   arm_command(f, cycle);
   if (frequency) {
-    // I grows by D/M through R(M) = round(2^(17 + L_M) / M), and P becomes P_NOM + I
+    // I grows by D/(2M), the drift of two frames, through R(M) = round(2^(17 + L_M) / M)
     freq_stepped_ = true;
     freq_settled_ = true;
     after_freq_step_ = true;
@@ -797,7 +799,7 @@ void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
     while ((int64_t{1} << l_m) < m) ++l_m;
     Gain ki;
     ki.mant = static_cast<uint32_t>(round_div(int64_t{1} << (17 + l_m), m));
-    ki.shift = 17 + l_m;
+    ki.shift = 18 + l_m;
     Gain recip;
     recip.mant = regs_.at(reg::kRecip) & 0x3FFFF;
     recip.shift = (regs_.at(reg::kRecip) >> 24) & 0x3F;
@@ -861,6 +863,16 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
     const bool over = std::llabs(int64_t{r.e_full}) >= 2 * int64_t{thresh};
     bool frequency = false;
     bool step = true;
+    if (!freq_stepped_ && !a_set_) {
+      // The first window after the phase step only sets A; P holds at P_NOM + I
+      a_set_ = true;
+      const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
+      stage(cycle + 1, cycle + kServoMax, held_period(servo_.integ, p_nom, period_w_));
+      lock_count_ = 0;
+      misses_ = 0;
+      end_window(cycle, f.corr_valid ? 0 : 1);
+      return;
+    }
     if (!freq_stepped_) {
       frequency = true;
     } else if (after_freq_step_) {

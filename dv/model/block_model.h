@@ -316,6 +316,7 @@ class BlockModel {
   int32_t e_last_ = 0;         // e_full of the last loop update, 0 after a phase or frequency step
   unsigned handover_ = 0;      // updates since lock, up to 12
   bool after_freq_step_ = false;  // the next accepted frame takes a re-step
+  bool a_set_ = false;            // the first window after the phase step has set A
   bool thresh_restep_ = false;    // the last accepted frame took a re-step on the threshold
   bool freq_settled_ = false;
   unsigned lock_count_ = 0;
