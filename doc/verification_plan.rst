@@ -115,7 +115,7 @@ chain of modules. They are listed below with the targets they measure.
                        seeds 1 to 5: under 250 ps RMS and 1 ns peak
    range_100k_m1,      one module at the smallest and largest M that section 16 allows
    range_100k_m11,     with the reset WIN.W, reset gains: lock under 200 periods
-   range_2m_m9,        (LOCK_COUNT + 3 frames at M = 221), tracking under 250 ps RMS
+   range_2m_m9,        (LOCK_COUNT + 4 frames at M = 221), tracking under 250 ps RMS
    range_2m_m221       and 1 ns peak, 16 missed frames in holdover under 1 ns.
                        Tracking is measured over 500 periods at M = 1 and 484 at
                        M = 11 (100 kHz), and 4,000 at 2 MHz
