@@ -181,7 +181,8 @@ def main():
     os.environ.setdefault("JOBS", "2")
     logs = build / "logs"
     logs.mkdir(parents=True, exist_ok=True)
-    for tool in ("verilator", "slang", "make", "g++"):
+    for tool in ("verilator", "verilator_coverage", "slang", "make", "g++", "sby", "yosys",
+                 "yosys-smtbmc", "bitwuzla", "yices-smt2", "eqy"):
         if shutil.which(tool) is None:
             print("FAIL tool-%s (not on PATH)" % tool)
             print("0 passed, 1 failed")
