@@ -49,7 +49,7 @@ module vp_sync_acq
   // ===========================================================================
 
   localparam int unsigned M_W = 9;
-  localparam int unsigned SUM_W = M_W + 3;
+  localparam int unsigned SUM_W = M_W + 2;
   localparam int unsigned LEN_W = 4;
   localparam int unsigned HAND_W = 4;
   localparam logic [HAND_W-1:0] HAND_UPDATES = HAND_W'(12);
