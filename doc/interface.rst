@@ -380,11 +380,11 @@ the frequency step (section 6.3). Its phase error e_full less e_last (defined
 below) is the drift D of two frames, so the step adds D/(2M) to I and moves
 the phase by D. Two frames halve the error that timestamp noise leaves in I.
 If either window misses instead, the block waits for a step again, and the
-next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED
-is set by the frequency step, and calibration of the hop below starts with it
-(section 12.3). The frame accepted in the first window after a frequency step
-takes a re-step, which removes the drift that the old period word still adds
-before the new one applies, d·D/M in the model of section 6.2.
+next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED is set by this
+frequency step, and calibration of the hop below starts with it (section
+12.3). The frame accepted in the first window after a frequency step takes a
+re-step, which removes the drift that the old period word still adds before
+the new one applies, d·D/(2M) in the model of section 6.2.
 
 Every later accepted frame in ACQUIRE drives the loop with the acquire gains,
 whether CORR_VALID is set or not, because a correction that lacks a hop delay
@@ -392,16 +392,16 @@ is a constant that shifts the phase but not the frequency. The frame takes a
 re-step instead, when its CORR_VALID differs from that of the frame that took
 the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step has no loop
 update and moves the carrier by e_full − e_last only, where e_last is the
-e_full of the last loop update (0 when a phase step came after
-it), so the loop keeps its own phase error and the frequency error that this
-error carries. A frame that meets the threshold right after a re-step on the
-threshold takes a frequency step instead, because an error that returns in
-the next frame is a frequency error and not a jump of the correction. The
-threshold rule takes out a correction that
-changes by a hop delay while CORR_VALID stays clear, which happens when the
-hop above an upstream module completes its calibration before the hops below
-it. A small change of the correction stays below the threshold and is removed
-by the loop.
+e_full of the last loop update (0 when a phase step came after it), so the
+loop keeps its own phase error and the frequency error that this error
+carries. A frame that meets the threshold right after a re-step on the
+threshold takes a frequency step instead, because an error that returns in the
+next frame is a frequency error and not a jump of the correction. Its D is the
+drift of one frame, so it removes half of that frequency error. The threshold
+rule takes out a correction that changes by a hop delay while CORR_VALID stays
+clear, which happens when the hop above an upstream module completes its
+calibration before the hops below it. A small change of the correction stays
+below the threshold and is removed by the loop.
 
 Only updates of frames with CORR_VALID set count toward LOCK_COUNT, and a
 step, a re-step, a miss and an update with \|e\| ≥ LOCK_THRESH restart the
@@ -559,8 +559,8 @@ reported after the next boundary. Over the whole range the largest acquire
 pole is 0.962, computed for T_cycles from 240 to 4,800 in steps of 16 with
 every M up to 40 and M = 48, 64, 128 and 256. The update that follows a re-
 step sees only the drift of one frame, and the frequency step removes the
-frequency error of the first frame in one update, so the acquire loop starts
-from errors of a few fine steps.
+frequency error of the first two frames in one update, so the acquire loop
+starts from errors of a few fine steps.
 
 6.3 Phase step
 --------------
