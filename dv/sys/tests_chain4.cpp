@@ -117,6 +117,23 @@ void chain4(Env& env, unsigned m) {
         for (size_t u = ups.size() > 3 ? ups.size() - 3 : 0; u < ups.size(); ++u) {
           report.info("m%u model update seq %u e_full %d cycle %lld state %u", i + 1, ups[u].seq, ups[u].e_full,
                       static_cast<long long>(ups[u].cycle), ups[u].state);
+
+          // Correction and y of that frame, with step 1 of section 6.1 both ways
+          const Dut& d = chain.dut(i);
+          for (const LinkFrame& lf : d.up_line->frames) {
+            if (!lf.stamped || static_cast<uint32_t>(lf.ts_fine) != ups[u].ts) continue;
+            const Decoded dec = decode_chips(*lf.chips, true, false);
+            int32_t y = 0;
+            for (const auto& e : d.model->y_log()) {
+              if (e.first < ups[u].cycle) y = e.second;
+            }
+            const int64_t corr = dec.frame.corr;
+            const int64_t spec = corr + floor_shift((corr >> 6) * y, 22);
+            const int64_t whole = corr + floor_shift(corr * y, 28);
+            report.info("   ts %u corr %lld y %d: c_loc %lld (spec), %lld (corr·y >> 28), c_f %lld / %lld", ups[u].ts,
+                        static_cast<long long>(corr), y, static_cast<long long>(spec), static_cast<long long>(whole),
+                        static_cast<long long>(spec >> (7 - d.fine_w)), static_cast<long long>(whole >> (7 - d.fine_w)));
+          }
         }
       }
       if (cal_end_fs[i] < 0) {
