@@ -82,7 +82,7 @@ with ±100 ppm crystals and 200 ps RMS edge jitter) and by `make synth`.
 | Carrier-zero error, periods 1,500 to 4,000 after lock | 250 ps RMS, 1 ns peak | 92 ps RMS, 201 ps peak | sys/track_4000 |
 | Holdover error after 16 missed frames | under 1 ns | 252 ps peak | sys/holdover_16 |
 | Receiver front end enabled, 1 MHz, M = 16 | under 15 % | 13.7 % | sys/rx_on_time |
-| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, 1 MHz, M = 16 | under 5 % | 2.62 % (NPH = 4), 4.15 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
+| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, 1 MHz, M = 16 | under 5 % | 2.64 % (NPH = 4), 4.24 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
 | Fault input to gates off | 6 cycles | 3 cycles | sys/fault |
 | Second hop carrier-zero error (two modules) | 250 ps RMS | 124 ps RMS, 346 ps peak | sys/chain_2 |
 | Fourth hop carrier-zero error, 4,000 periods | 250 ps RMS, 1 ns peak | 277 ps RMS, 619 ps peak (missed, see known issues) | sys/chain_4 |
@@ -92,7 +92,7 @@ with ±100 ppm crystals and 200 ps RMS edge jitter) and by `make synth`.
 | Line and branch coverage of the RTL | 90 % | 93.5 % lines, 97.8 % branches | make coverage |
 
 The enabled-flop share counts every flop except those named in section 1.3 of
-the specification (8,905 of the 8,983 flops that synthesis keeps at the shipped
+the specification (8,917 of the 8,995 flops that synthesis keeps at the shipped
 build). A gated flop counts in each cycle in which its gate is enabled, and a
 free-running flop in every cycle. The test runs with every local phase active
 and one duty beat per phase per period.
@@ -140,8 +140,8 @@ are named in `dv/known_issues.txt` and do not fail CI.
 - Nine of the 41 cover points of the RTL are not hit. They are excluded with
   their reasons in dv/coverage/exclusions.txt, six of them until a directed
   test drives them.
-- The FLOPS parameters of 13 of the 39 clock gates count more flops than
-  synthesis keeps behind them (9,011 against 8,815 at the shipped build), so
+- The FLOPS parameters of 10 of the 39 clock gates count more flops than
+  synthesis keeps behind them (8,984 against 8,826 at the shipped build), so
   the flop count check fails at every build it runs.
 - make pnr, the equivalence check of the routed netlist and the gate-level
   run from unknown values are not done.
