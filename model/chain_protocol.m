@@ -10,7 +10,9 @@
 --
 -- Left out: timing inside a period, the servo arithmetic, window widths (an
 -- edge outside the window is a loss here), more than two modules, more than
--- one phase-count command per run (two commands took three minutes), N above 2.
+-- one phase-count command per run (two commands took three minutes), N above 2,
+-- the 64-frame back-off before a failed first calibration run is repeated, and
+-- a responder that loses FREQ_SETTLED again once it has it.
 
 const
   SEQ_MOD   : 8;
@@ -44,6 +46,7 @@ type
     corr_valid : boolean;
     cal_follows: boolean;
     tag        : tag_t;
+    settled    : boolean;
     age        : 0..1;
   end;
 
@@ -102,6 +105,7 @@ var
   cal_tag  : tag_t;
   cal_ok   : boolean;
   b_rx_on  : boolean;
+  b_settled: boolean;
 
 -- =============================================================================
 -- Helpers
@@ -316,7 +320,7 @@ startstate "cold chain"
     wins[i].len := 0; undefine wins[i].w; nomiss[i] := 0; fresh[i] := false;
   end;
   cal := CAL_IDLE; cal_exch := 0; cal_try := 0; cal_tag := 0; cal_ok := false;
-  b_rx_on := false;
+  b_rx_on := false; b_settled := false;
   tidy();
 endstartstate;
 
@@ -359,7 +363,7 @@ begin
   f.kind := SYNC; f.seq := m_seq; f.n := m_n;
   f.cmd_valid := m_pend;
   if m_pend then f.cmd_n := m_pend_n; f.cmd_s := m_pend_s; end;
-  f.corr_valid := true; f.cal_follows := false; f.tag := 0; f.age := 0;
+  f.corr_valid := true; f.cal_follows := false; f.tag := 0; f.settled := false; f.age := 0;
   if !m_pend then f.cmd_n := 1; f.cmd_s := 0; end;
   push(link[0], f);
   tidy();
@@ -414,12 +418,13 @@ begin
   -- forward first, flagged for a calibration exchange when one is armed
   g := f;
   g.corr_valid := f.corr_valid & cal_ok;
-  g.cal_follows := cal = CAL_ARMED;
+  g.cal_follows := cal = CAL_ARMED | cal = CAL_WAIT;
   push(link[1], g);
   if cal = CAL_ARMED then
     cal_tag := (cal_tag + 1) % TAG_MOD;
     r.kind := CALREQ; r.seq := 0; r.n := 1; r.cmd_valid := false; r.cmd_n := 1;
     r.cmd_s := 0; r.corr_valid := false; r.cal_follows := false; r.tag := cal_tag;
+    r.settled := false;
     r.age := 0;
     push(link[1], r);
     cal := CAL_WAIT;
@@ -444,7 +449,10 @@ begin
   f := link[2].q[0];
   pop(link[2]);
   assert f.kind = CALRESP "unexpected frame on the response link";
-  if cal = CAL_WAIT & f.tag = cal_tag then
+  if cal = CAL_WAIT & f.tag = cal_tag & !f.settled then
+    -- unsettled: repeated after the next forwarded SYNC, no retry counted
+    cal := CAL_ARMED;
+  elsif cal = CAL_WAIT & f.tag = cal_tag then
     cal_exch := cal_exch + 1;
     if cal_exch = EXCH then
       cal := CAL_DONE; cal_ok := true;
@@ -454,6 +462,7 @@ begin
         cal_tag := (cal_tag + 1) % TAG_MOD;
         r.kind := CALREQ; r.seq := 0; r.n := 1; r.cmd_valid := false; r.cmd_n := 1;
         r.cmd_s := 0; r.corr_valid := false; r.cal_follows := false; r.tag := cal_tag;
+    r.settled := false;
     r.age := 0;
         push(link[1], r);
       else
@@ -465,13 +474,17 @@ begin
   tidy();
 endrule;
 
+-- The time-out (TIMEOUT cycles) is longer than a request takes on the link, so
+-- it falls only once the request has been delivered or lost.
 rule "A calibration time-out"
-  cal = CAL_WAIT & link[2].len = 0
+  cal = CAL_WAIT & link[2].len = 0 &
+  forall k: 0..QCAP-1 do k >= link[1].len | link[1].q[k].kind != CALREQ end
 ==>
 begin
   if cal_try = RETRY_MAX then
-    -- CAL_FAIL: the programmed default is used
-    cal := CAL_DONE; cal_ok := true;
+    -- CAL_FAIL with no run done: the hop stays incomplete and the run is
+    -- repeated later (the back-off of 64 frames is not modelled)
+    cal := CAL_IDLE; cal_exch := 0; cal_try := 0;
   else
     cal_try := cal_try + 1;
     cal := CAL_ARMED;
@@ -497,11 +510,20 @@ begin
     if b_rx_on & link[2].len < QCAP then
       r := f;
       r.kind := CALRESP;
+      r.settled := b_settled;
       push(link[2], r);
     end;
   else
     error "CAL_RESP on the downstream link";
   end;
+  tidy();
+endrule;
+
+rule "B settles"
+  stepped[1] & !b_settled
+==>
+begin
+  b_settled := true;
   tidy();
 endrule;
 
