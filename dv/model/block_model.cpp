@@ -743,8 +743,13 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   notes_.push_back(text);
 }
 
-// Steps of the servo move the phase only; the sequence stays with the window
+// Steps of the servo move the phase only; the sequence stays with the window.
+// A boundary after the window's own that passed before the step gets its
+// window with its moved time, so those valleys move as well.
 void BlockModel::shift_phase(int64_t cycle, int32_t e_full) {
+  for (int64_t k = std::max(base_, window_k_ + 1); k < next_occur_; ++k) {
+    valley(k).zq += int64_t{e_full} * (int64_t{1} << 24);
+  }
   for (int64_t k = next_occur_; k <= last_index(); ++k) {
     Valley& v = valley(k);
     const int64_t old_cycle = cycle_of(v.z_int());
