@@ -12,8 +12,9 @@ Violet-PWM Design Review
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. Each worked concrete cases through the
 plan and reported only faults that a failing case shows. A second reading of
-the plan against the requirements added the cases of section 3, and the
-protocol model of the chain added those of section 4. The fixes are part of
+the plan against the requirements added the cases of section 3, the
+protocol model of the chain added those of section 4, and the review of the
+chain redesign those of section 5. The fixes are part of
 the Violet-PWM Interface Specification.
 
 The covering test names a part of a unit testbench (``unit/NAME part``) or a
@@ -171,9 +172,9 @@ The cases of the second reading are listed below with their outcome.
      - Calibration makes a cold chain lock one module after another, about
        500 periods on four hops.
      - serious
-     - the loop runs on uncalibrated frames before lock, and calibration
-       starts on FREQ_SETTLED (sections 5.3 and 12.3)
-     - sys/chain_2; the four-hop cold start is not measured yet
+     - the loop runs on uncalibrated frames before lock, and the first
+       calibration run starts at the frequency step (sections 5.3 and 12.3)
+     - sys/chain_2, sys/chain_4_m16, sys/chain_4_m8
 
 4 Protocol model
 ================
@@ -224,3 +225,124 @@ was fixed in the specification and in the model, and the model then passed.
      - exchange tags, and a repeated request waits for the next flagged SYNC
        frame (section 12.2)
      - sys/chain_2
+
+5 Chain closure review
+======================
+
+The redesign of the calibration schedule and of acquisition, made to close
+the four-hop targets, was read by one reviewer for each part, with only the
+requirements and the changed sections of the specification. The faults found
+are listed below, with the fix now in the Violet-PWM Interface
+Specification.
+
+.. list-table:: Calibration and forwarding
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - C1
+     - At 2 MHz with M = 5 in a two-module chain, the upstream frame in
+       progress and the forwarded SYNC frame hold the downstream line for
+       about 1,903 cycles of every 1,200, so no request is ever launched and
+       the run never ends.
+     - serious
+     - M·T of at least 2,048 cycles in a chain of two or more modules
+       (sections 12.3 and 16)
+     - sys/range_2m_m9 (single module at the smallest M); a two-module chain
+       at that spacing is not tested yet
+   * - C2
+     - A request held behind a SYNC frame forwarded without CAL_FOLLOWS
+       reaches a responder whose hold has ended, so the exchange times out
+       and a run at LOG2 = 6 or 7 ends in CAL_FAIL.
+     - serious
+     - every SYNC frame forwarded during a run carries CAL_FOLLOWS (section
+       12.3)
+     - sys/cal_sweep (flag checked on every forwarded frame)
+   * - C3
+     - The module below is off through the requester's first run, the run
+       fails, and CORR_VALID is forwarded with a hop delay of 0, so the module
+       below locks 23.9 ns late.
+     - serious
+     - while HOP_DEFAULT is 0 the hop is not complete until a run is done, and
+       a failed first run is repeated after 64 frames (section 12.3)
+     - sys/chain_4_m8, sys/chain_4_m16 (the last module repeats its runs);
+       the module below enabled late is not tested yet
+   * - C4
+     - The stated bound on the calibrated hop delay was exceeded by a run at
+       4.3 σ of jitter.
+     - minor
+     - the jitter term is stated as a 4 σ bound (section 12.4)
+     - sys/cal_sweep
+   * - C5
+     - The outcome of a frame on the down receiver with no request
+       outstanding, and of START in the cycle a run ends, was not given.
+     - minor
+     - both are stated in section 12.3 and in section 15
+     - none (specification only)
+
+.. list-table:: Acquisition and loop gains
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - W1
+     - At 100 kHz with M = 11 and 200 ppm, a frequency step of e/16 instead
+       of e/M leaves 106 fine steps of drift a frame, every later frame
+       re-steps, and the module never locks.
+     - serious
+     - the frequency step uses round(2^(17+L_M)/M) from a constant table, and
+       a frame over the threshold after a re-step takes a frequency step
+       (sections 5.3 and 6.1)
+     - sys/range_100k_m11
+   * - W2
+     - Module 4 of a four-hop chain at 1 MHz, M = 16 locks after 248 periods,
+       because the new word applies 9 periods after the frequency step and the
+       lock-count gain cut restarts the count.
+     - serious
+     - the frequency step is taken over two frames, re-steps move by the
+       drift only, the gain hand-over comes after lock, and the reset
+       LOCK_THRESH is one coarse step (sections 5.3, 6.1 and 13.2)
+     - sys/chain_4_m16, sys/chain_4_m8, sys/chain_8
+   * - W3
+     - At M = 8 with short hops, a frame reported after the next boundary
+       re-steps by −553 fine steps, and that boundary's window keeps its old
+       time and misses.
+     - minor
+     - windows after a step start from times that include it, and a boundary
+       passed between the report and the step gets its window at its moved
+       time (section 6.3)
+     - sys/long_chain_seq, sys/chain_4_m8
+   * - W4
+     - At 2 MHz with M = 5 no calibration request can be launched (the same
+       fault as C1).
+     - serious
+     - M·T of at least 2,048 cycles in every configuration (section 16)
+     - sys/range_2m_m9
+   * - W5
+     - At 451 to 480 kHz with M = 1 an acquire pole is 1.035, outside the
+       bound of section 6.2.
+     - minor
+     - the range of section 6.2 follows the limit of W4, and the pole table
+       is recomputed over it
+     - dv/scripts/dlsim.py poles
+   * - W6
+     - A failed first calibration counts as complete, so CORR_VALID is
+       forwarded with a hop delay of 0 (the same fault as C3).
+     - serious
+     - as C3
+     - as C3
+   * - W7
+     - CTRL.EN cleared during a frequency step left the start of the first
+       calibration run open.
+     - minor
+     - an abandoned frequency step is not taken and starts no run (section
+       15)
+     - none (specification only)
