@@ -276,8 +276,8 @@ formal-task:
 	sby -f --prefix $(BUILD)/formal/$(SBY)-$(TASK)/$(SBY) formal/$(SBY).sby $(TASK)
 	@grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$(SBY)-$(TASK)/$(SBY)_$(TASK)/logfile.txt
 
-# The link proof's harness in simulation, its properties as concurrent
-# assertions, offered random well-formed frames
+# The link proof's harness in simulation, its properties and the units' own
+# assertions as concurrent assertions, offered random well-formed frames
 LINK_SIM_FILES := rtl/vp_pkg.sv rtl/vp_sync.sv rtl/vp_crc16.sv rtl/vp_link_tx.sv \
                   rtl/vp_link_rx.sv formal/vp_clock_gate_fv.sv formal/vp_fv_reset.sv \
                   formal/vp_link_props.sv formal/vp_link_fv.sv formal/vp_link_sim.sv
@@ -285,7 +285,7 @@ LINK_SIM_FILES := rtl/vp_pkg.sv rtl/vp_sync.sv rtl/vp_crc16.sv rtl/vp_link_tx.sv
 formal-link-sim:
 	@mkdir -p $(BUILD)/link_sim
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
-	  +define+VP_NPH=1 +define+VP_FINE_W=4 +define+VP_NO_SVA $(LINK_SIM_FILES) \
+	  +define+VP_NPH=1 +define+VP_FINE_W=4 $(LINK_SIM_FILES) \
 	  --top-module vp_link_sim -Mdir $(BUILD)/link_sim -o sim -j $(JOBS) \
 	  > $(BUILD)/link_sim/build.log 2>&1 || (tail -40 $(BUILD)/link_sim/build.log; exit 1)
 	$(BUILD)/link_sim/sim +verilator+rand+reset+2 +verilator+seed+$(SEED)
