@@ -219,10 +219,15 @@ below. The measured figures are in the README.
 5 Not yet covered
 =================
 
-The four-hop chain misses its targets (the README lists the figures). The planner's
-formal proof reaches its first plan only, and the rounding of the targets is
-proved for the phase counts 2 and 8 only (formal/README.rst). Six cover points
-wait for a directed test and are excluded with that reason (hop calibration
-tag mismatch, start while busy and overlapping runs, a register write in the
-cycle of a capture or an event, a late window). The sign-off flow (placement and routing,
-equivalence of the routed netlist, gate-level simulation) is not run.
+The four-module chain misses its tracking target at one of three seeds, the
+eight-module chain its peak valley error, and the 2 MHz test at M = 221 its
+lock time (the README lists the figures). The planner's formal proof reaches
+its first plan only, and the rounding of the targets is proved for the phase
+counts 2 and 8 only (formal/README.rst). Eight cover points wait for a
+directed test and are excluded with that reason (hop calibration tag
+mismatch, start while busy, overlapping runs and an unsettled response, two
+meetings in the master-time conversion, a register write in the cycle of a
+capture or an event, a late window). Two faults of the chain review have no
+test yet (design review C1 and C3). The sign-off flow (placement and routing,
+equivalence of the routed netlist, gate-level simulation) runs outside CI
+with ``make pnr``, ``make equiv`` and ``make gate-sim``.
