@@ -712,6 +712,7 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
                                     static_cast<unsigned>(fine_w_));
   apply_step(cycle, b, r.e_full, f.seq);
+  phase_err_ = r.e_full;
   arrival_ = r.c_f;
   w_eff_ = regs_.at(reg::kWin);
   stepped_ = true;

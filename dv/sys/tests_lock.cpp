@@ -288,7 +288,7 @@ void rx_on_time(Env& env) {
 
 // The step frame is reported at a chosen distance before the next local
 // boundary, also after Z of that boundary has been computed; the first frame
-// after the step must then be accepted in its window
+// after the step must then be accepted in its window and only set A
 void step_near_boundary(Env& env) {
   Scenario s;
   Bench b(env, s);
@@ -316,11 +316,23 @@ void step_near_boundary(Env& env) {
     b.enable();
     env.run_until([&] { return d.model->stepped(); }, 100 * kUs);
     const unsigned step_seq = d.model->local_seq();
+    const size_t windows0 = d.model->windows().size();
     b.run_frames(1);
-    const uint32_t cap = env.read(d, reg::kCapSeq);
-    const bool first_taken = (b.last_events & (1u << kEvCap)) && (cap & 0xFF) == ((step_seq + 1) & 0xFF);
-    CHECK(first_taken, "step reported %lld cycles from the boundary: frame %u after the step not taken (CAP_SEQ %u, events 0x%05x)",
-          static_cast<long long>(offsets[n]), (step_seq + 1) & 0xFF, cap & 0xFF, b.last_events);
+
+    // Its frame only sets A, so it must be accepted in its window, with no miss
+    const auto& wins = d.model->windows();
+    const bool model_took = wins.size() > windows0 && wins.back().seq == ((step_seq + 1) & 0xFF) &&
+                            wins.back().outcome != 2;
+    uint32_t arrival_want = 0, arrival_mask = 0;
+    d.model->expected_read(reg::kArrival, arrival_want, arrival_mask);
+    const uint32_t arrival = env.read(d, reg::kArrival);
+    const uint32_t bad_events = b.last_events & ((1u << kEvMiss) | (1u << kEvWinRej));
+    const bool first_taken = model_took && !bad_events && ((arrival ^ arrival_want) & arrival_mask) == 0;
+    CHECK(first_taken,
+          "step reported %lld cycles from the boundary: frame %u after the step not accepted (model window seq %u "
+          "outcome %d, events 0x%05x, ARRIVAL 0x%08x, model 0x%08x)",
+          static_cast<long long>(offsets[n]), (step_seq + 1) & 0xFF, wins.empty() ? 0 : wins.back().seq,
+          wins.size() > windows0 ? wins.back().outcome : -1, b.last_events, arrival, arrival_want);
     ok += first_taken;
     b.run_frames(3);
     env.write(d, reg::kCtrl, 0);
