@@ -29,26 +29,26 @@ module vp_link_tx
   // Constants
   // ===========================================================================
 
-  localparam int unsigned PhaseW = $clog2(BIT_CYCLES);
-  localparam int unsigned BitW = $clog2(SYNC_BITS);
-  localparam int unsigned DataW = SYNC_BITS - CRC_W;
-  localparam int unsigned HdrW = $bits(frame_type_e) + 2 + SEQ_W;
-  localparam int unsigned GapCycles = MIN_GAP_BITS * BIT_CYCLES;
-  localparam int unsigned GapW = $clog2(GapCycles);
+  localparam int unsigned PHASE_W = $clog2(BIT_CYCLES);
+  localparam int unsigned BIT_W = $clog2(SYNC_BITS);
+  localparam int unsigned DATA_W = SYNC_BITS - CRC_W;
+  localparam int unsigned HDR_W = $bits(frame_type_e) + 2 + SEQ_W;
+  localparam int unsigned GAP_CYCLES = MIN_GAP_BITS * BIT_CYCLES;
+  localparam int unsigned GAP_W = $clog2(GAP_CYCLES);
 
-  localparam logic [PhaseW-1:0] PhaseChipEnd = PhaseW'(CHIP_CYCLES - 1);
-  localparam logic [PhaseW-1:0] PhaseLast = PhaseW'(BIT_CYCLES - 1);
+  localparam logic [PHASE_W-1:0] PHASE_CHIP_END = PHASE_W'(CHIP_CYCLES - 1);
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(BIT_CYCLES - 1);
 
-  localparam logic [BitW-1:0] BitPreambleEnd = BitW'(PRE_BITS);
-  localparam logic [BitW-1:0] SyncCrcFirst = BitW'(SYNC_BITS - CRC_W);
-  localparam logic [BitW-1:0] ReqCrcFirst = BitW'(CAL_REQ_BITS - CRC_W);
-  localparam logic [BitW-1:0] RespCrcFirst = BitW'(CAL_RESP_BITS - CRC_W);
-  localparam logic [BitW-1:0] SyncLast = BitW'(SYNC_BITS - 1);
-  localparam logic [BitW-1:0] ReqLast = BitW'(CAL_REQ_BITS - 1);
-  localparam logic [BitW-1:0] RespLast = BitW'(CAL_RESP_BITS - 1);
+  localparam logic [BIT_W-1:0] BIT_PREAMBLE_END = BIT_W'(PRE_BITS);
+  localparam logic [BIT_W-1:0] SYNC_CRC_FIRST = BIT_W'(SYNC_BITS - CRC_W);
+  localparam logic [BIT_W-1:0] REQ_CRC_FIRST = BIT_W'(CAL_REQ_BITS - CRC_W);
+  localparam logic [BIT_W-1:0] RESP_CRC_FIRST = BIT_W'(CAL_RESP_BITS - CRC_W);
+  localparam logic [BIT_W-1:0] SYNC_LAST = BIT_W'(SYNC_BITS - 1);
+  localparam logic [BIT_W-1:0] REQ_LAST = BIT_W'(CAL_REQ_BITS - 1);
+  localparam logic [BIT_W-1:0] RESP_LAST = BIT_W'(CAL_RESP_BITS - 1);
 
   // The line rises again no earlier than the minimum gap after the last chip
-  localparam logic [GapW-1:0] GapLast = GapW'(GapCycles - 2);
+  localparam logic [GAP_W-1:0] GAP_LAST = GAP_W'(GAP_CYCLES - 2);
 
   // ===========================================================================
   // Types
@@ -61,37 +61,37 @@ module vp_link_tx
   } tx_state_e;
 
   typedef struct packed {
-    tx_state_e         state;
-    logic [PhaseW-1:0] phase;
-    logic [BitW-1:0]   bit_index;
-    logic              bit_value;
-    logic [DataW-2:0]  data;
-    logic [CRC_W-1:0]  crc;
-    frame_type_e       ftype;
-    logic [GapW-1:0]   gap;
-    logic              line;
-    logic              launch;
-    coarse_t           launch_coarse;
+    tx_state_e          state;
+    logic [PHASE_W-1:0] phase;
+    logic [BIT_W-1:0]   bit_index;
+    logic               bit_value;
+    logic [DATA_W-2:0]  data;
+    logic [CRC_W-1:0]   crc;
+    frame_type_e        ftype;
+    logic [GAP_W-1:0]   gap;
+    logic               line;
+    logic               launch;
+    coarse_t            launch_coarse;
   } tx_ser_t;
 
-  localparam tx_ser_t SerReset = '{state: TX_GAP, ftype: FT_SYNC, crc: CRC_INIT, default: '0};
+  localparam tx_ser_t SER_RESET = '{state: TX_GAP, ftype: FT_SYNC, crc: CRC_INIT, default: '0};
 
   // ===========================================================================
   // Signals
   // ===========================================================================
 
-  tx_ser_t             ser_d;
-  tx_ser_t             ser_q;
-  logic                ser_clk_en;
-  logic                ser_clk;
+  tx_ser_t              ser_d;
+  tx_ser_t              ser_q;
+  logic                 ser_clk_en;
+  logic                 ser_clk;
 
-  logic                accept;
-  logic    [DataW-1:0] load_bits;
-  logic    [ BitW-1:0] crc_first;
-  logic    [ BitW-1:0] last_bit;
-  logic    [ BitW-1:0] next_index;
-  logic                next_value;
-  logic    [CRC_W-1:0] crc_next;
+  logic                 accept;
+  logic    [DATA_W-1:0] load_bits;
+  logic    [ BIT_W-1:0] crc_first;
+  logic    [ BIT_W-1:0] last_bit;
+  logic    [ BIT_W-1:0] next_index;
+  logic                 next_value;
+  logic    [ CRC_W-1:0] crc_next;
 
   // ===========================================================================
   // Frame load
@@ -113,12 +113,12 @@ module vp_link_tx
           1'b0,
           frame_i.seq,
           frame_i.corr,
-          {(DataW - PRE_BITS - HdrW - CORR_W) {1'b0}}
+          {(DATA_W - PRE_BITS - HDR_W - CORR_W) {1'b0}}
         };
       end
       default: begin
         load_bits = {
-          PREAMBLE, frame_i.ftype, 2'b00, frame_i.seq, {(DataW - PRE_BITS - HdrW) {1'b0}}
+          PREAMBLE, frame_i.ftype, 2'b00, frame_i.seq, {(DATA_W - PRE_BITS - HDR_W) {1'b0}}
         };
       end
     endcase
@@ -127,16 +127,16 @@ module vp_link_tx
   always_comb begin
     unique case (ser_q.ftype)
       FT_SYNC: begin
-        crc_first = SyncCrcFirst;
-        last_bit  = SyncLast;
+        crc_first = SYNC_CRC_FIRST;
+        last_bit  = SYNC_LAST;
       end
       FT_CAL_RESP: begin
-        crc_first = RespCrcFirst;
-        last_bit  = RespLast;
+        crc_first = RESP_CRC_FIRST;
+        last_bit  = RESP_LAST;
       end
       default: begin
-        crc_first = ReqCrcFirst;
-        last_bit  = ReqLast;
+        crc_first = REQ_CRC_FIRST;
+        last_bit  = REQ_LAST;
       end
     endcase
   end
@@ -146,7 +146,7 @@ module vp_link_tx
   // ===========================================================================
 
   assign next_index = ser_q.bit_index + 1'b1;
-  assign next_value = (next_index < crc_first) ? ser_q.data[DataW-2] : ser_q.crc[CRC_W-1];
+  assign next_value = (next_index < crc_first) ? ser_q.data[DATA_W-2] : ser_q.crc[CRC_W-1];
 
   vp_crc16 u_crc (
       .crc_i(ser_q.crc),
@@ -164,11 +164,11 @@ module vp_link_tx
           ser_d.state         = TX_SEND;
           ser_d.phase         = '0;
           ser_d.bit_index     = '0;
-          ser_d.bit_value     = load_bits[DataW-1];
-          ser_d.data          = load_bits[DataW-2:0];
+          ser_d.bit_value     = load_bits[DATA_W-1];
+          ser_d.data          = load_bits[DATA_W-2:0];
           ser_d.crc           = CRC_INIT;
           ser_d.ftype         = frame_i.ftype;
-          ser_d.line          = load_bits[DataW-1];
+          ser_d.line          = load_bits[DATA_W-1];
           ser_d.launch        = 1'b1;
           ser_d.launch_coarse = coarse_i + 1'b1;
         end
@@ -178,12 +178,12 @@ module vp_link_tx
         ser_d.phase = ser_q.phase + 1'b1;
 
         // Second chip
-        if (ser_q.phase == PhaseChipEnd) begin
+        if (ser_q.phase == PHASE_CHIP_END) begin
           ser_d.line = !ser_q.bit_value;
         end
 
         // Next bit, or the end of the frame
-        if (ser_q.phase == PhaseLast) begin
+        if (ser_q.phase == PHASE_LAST) begin
           ser_d.phase = '0;
           if (ser_q.bit_index == last_bit) begin
             ser_d.state = TX_GAP;
@@ -194,8 +194,8 @@ module vp_link_tx
             ser_d.bit_value = next_value;
             ser_d.line      = next_value;
             if (next_index < crc_first) begin
-              ser_d.data = {ser_q.data[DataW-3:0], 1'b0};
-              if (next_index >= BitPreambleEnd) begin
+              ser_d.data = {ser_q.data[DATA_W-3:0], 1'b0};
+              if (next_index >= BIT_PREAMBLE_END) begin
                 ser_d.crc = crc_next;
               end
             end else begin
@@ -207,7 +207,7 @@ module vp_link_tx
 
       TX_GAP: begin
         ser_d.gap = ser_q.gap + 1'b1;
-        if (ser_q.gap == GapLast) begin
+        if (ser_q.gap == GAP_LAST) begin
           ser_d.state = TX_IDLE;
         end
       end
@@ -237,7 +237,7 @@ module vp_link_tx
 
   always_ff @(posedge ser_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      ser_q <= SerReset;
+      ser_q <= SER_RESET;
     end else begin
       ser_q <= ser_d;
     end
@@ -272,7 +272,7 @@ module vp_link_tx
   `VP_ASSERT(LaunchFollowsSend_A, accept |=> launch_o, clk_i, rst_ni)
   `VP_ASSERT(IdleLow_A, ready_o |-> !line_o, clk_i, rst_ni)
   `VP_ASSERT(StateLegal_A, state_legal, clk_i, rst_ni)
-  `VP_ASSERT(PhaseRange_A, ser_q.phase <= PhaseLast, clk_i, rst_ni)
+  `VP_ASSERT(PhaseRange_A, ser_q.phase <= PHASE_LAST, clk_i, rst_ni)
   `VP_ASSERT(SerGateHolds_A, !ser_clk_en |-> ser_d == ser_q, clk_i, rst_ni)
   `VP_COVER(SendSync_C, accept && frame_i.ftype == FT_SYNC, clk_i, rst_ni)
   `VP_COVER(SendCalReq_C, accept && frame_i.ftype == FT_CAL_REQ, clk_i, rst_ni)
