@@ -309,6 +309,7 @@ class Bench {
       }
       tick_after_eval();
       top_->req_valid_i = 0;
+      if (scramble_) scramble_request();
       if (abandon_after > 0 && cycle_ == start + abandon_after) {
         set_off(true);
       }
@@ -352,6 +353,20 @@ class Bench {
     if (!ok) ++job_fails_[r.kind];
     latency_max_ = std::max(latency_max_, done_at - start);
     return ok;
+  }
+
+  // The servo must read its request only in the cycle that accepts it
+  void scramble_request() {
+    top_->req_kind_i = static_cast<uint8_t>(bits(2));
+    top_->req_ts_i = static_cast<uint32_t>(bits(32));
+    top_->req_corr_i = static_cast<uint32_t>(bits(24));
+    top_->req_ref_time_i = static_cast<uint32_t>(bits(32));
+    top_->req_seq_i = static_cast<uint8_t>(bits(8));
+    top_->req_corr_valid_i = static_cast<uint8_t>(bits(1));
+    top_->req_fstep_i = static_cast<uint8_t>(bits(1));
+    top_->req_restep_i = static_cast<uint8_t>(bits(1));
+    top_->req_handover_i = static_cast<uint8_t>(bits(1));
+    top_->req_gain_adj_i = static_cast<uint8_t>(bits(5));
   }
 
   void tick_after_eval() {
@@ -506,8 +521,10 @@ class Bench {
         int kind = k < 40 ? servo_model::kAcquire : servo_model::kTrack;
         if (k > 60 && k % 9 == 0) kind = servo_model::kHold;
         int64_t e_int = static_cast<int64_t>(e);
+        scramble_ = coin(0.5);
         job(make_request(kind, e_int, static_cast<uint32_t>(irand(0, 20000))),
             k < 40 ? "acquire_loop" : "track_loop");
+        scramble_ = false;
         double p = static_cast<double>(model_->period());
         e = e - m * (p - p_master) / 16777216.0 + static_cast<double>(irand(-3, 3));
         idle(static_cast<int>(irand(1, 30)));
@@ -597,7 +614,9 @@ class Bench {
       else if (e_pick < 8) e = irand(-300000, 300000);
       else e = static_cast<int32_t>(bits(32));
       uint32_t corr = static_cast<uint32_t>(coin(0.1) ? (coin(0.5) ? 0 : 0xFFFFFF) : bits(24));
-      job(make_request(kind, e, corr), "random");
+      scramble_ = coin(0.5);
+      job(make_request(kind, e, corr), scramble_ ? "random_scrambled" : "random");
+      scramble_ = false;
       idle(static_cast<int>(coin(0.3) ? 1 : irand(1, 40)));
     }
   }
@@ -640,6 +659,7 @@ class Bench {
   bool     check_stage_    = false;
   bool     e_known_        = false;
   double   fstep_share_    = 0.15;
+  bool     scramble_       = false;
   uint64_t stage_expected_ = 0;
   long     jobs_[4]        = {0, 0, 0, 0};
   long     job_fails_[4]   = {0, 0, 0, 0};
