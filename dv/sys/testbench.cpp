@@ -41,6 +41,12 @@ void Bench::create(double t0_ns) {
   link = &env.connect(*master, *dut, sc.delay_ns, sc.jitter_ps);
 }
 
+void Bench::create_below(Bench& above, double hop_ns, double t0_ns) {
+  dut = &env.add_dut(sc.dut_ppm, t0_ns);
+  master = above.master;
+  env.chain(*above.dut, *dut, hop_ns, sc.jitter_ps);
+}
+
 void Bench::start() {
   env.reset(*dut, 6);
   program();

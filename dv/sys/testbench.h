@@ -51,6 +51,10 @@ struct Bench {
     create(t0_ns);
     start();
   }
+
+  // Build this module below another, on its master, with one hop of hop_ns
+  // each way. Like create, it must come before the first clock edge.
+  void create_below(Bench& above, double hop_ns, double t0_ns = 1.3);
   void program();
   void enable(bool gates = true);
 

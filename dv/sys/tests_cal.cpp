@@ -64,10 +64,8 @@ void cal_sweep(Env& env) {
   Scenario s1 = s0;
   s1.dut_ppm = -90;
   Bench b1(env, s1);
-  b1.dut = &env.add_dut(s1.dut_ppm, 1.3);
-  b1.master = b0.master;
   const double base_ns = 23.9;
-  env.chain(*b0.dut, *b1.dut, base_ns, 200);
+  b1.create_below(b0, base_ns);
   Dut& d0 = *b0.dut;
   Dut& d1 = *b1.dut;
   TxPort& down = *d0.dn_tx_port;
@@ -75,8 +73,7 @@ void cal_sweep(Env& env) {
   const Master& master = *b0.master;
 
   b0.start();
-  env.reset(d1, 6);
-  b1.program();
+  b1.start();
   b0.enable();
   b1.enable();
 
