@@ -119,10 +119,12 @@ module vp_servo
   // Clock gate
   // ===========================================================================
 
-  // Flops behind the gate, the multiplier operands and stages included
+  // Flops behind the gate, the multiplier operands and stages included. The
+  // valid flag and the multiplier's valid pipeline are left out, because only
+  // assertions read them and synthesis removes all three.
   localparam int unsigned MUL_UPPER_W = 24;
-  localparam int unsigned MUL_STAGE_FLOPS = MUL_P_W + MUL_UPPER_W + 1 + MUL_P_W + 2;
-  localparam int unsigned MUL_FLOPS = MUL_A_W + MUL_B_W + 1 + MUL_STAGE_FLOPS;
+  localparam int unsigned MUL_STAGE_FLOPS = MUL_P_W + MUL_UPPER_W + 1 + MUL_P_W;
+  localparam int unsigned MUL_FLOPS = MUL_A_W + MUL_B_W + MUL_STAGE_FLOPS;
   localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 9;
   localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
       GAIN_ADJ_W + 1;

@@ -68,9 +68,13 @@ module vp_sync_rx
   logic       [     HALF_W:0] arr_lo_q;
   logic       [     HALF_W:0] arr_lo_d;
 
-  // Flop count behind the gate, for the power figures
+  // Flop count behind the gate, for the power figures. The stored frame's
+  // reserved command bit and CAL_FOLLOWS are left out, because nothing reads
+  // them and synthesis removes their flops.
   // verilog_format: off
-  localparam int unsigned GATED_FLOPS  = $bits(res_q) + $bits(res_zf_q) + $bits(res_seq_q) +
+  localparam int unsigned GATED_FLOPS  = $bits(res_q) - $bits(res_q.frame.cmd.rsvd) -
+                                         $bits(res_q.frame.cal_follows) +
+                                         $bits(res_zf_q) + $bits(res_seq_q) +
                                          $bits(judge_q) + $bits(pend_q) + $bits(cal_cnt_q) +
                                          $bits(arr_lo_q);
   // verilog_format: on

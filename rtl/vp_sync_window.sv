@@ -104,8 +104,8 @@ module vp_sync_window
   outcome_e                  outcome_d;
   logic                      job_q;
   logic                      job_d;
-  stime_t                    err_q;
-  stime_t                    err_d;
+  logic        [ HALF_W-1:0] err_hi_q;
+  logic        [ HALF_W-1:0] err_hi_d;
   time_t                     step_arr_q;
   time_t                     step_arr_d;
   logic        [   HALF_W:0] step_lo_q;
@@ -135,17 +135,27 @@ module vp_sync_window
   events_t                   events_q;
   events_t                   events_d;
 
-  // Flop count behind the gate, for the power figures
+  // Events that the window raises, the others held at zero
+  localparam events_t WINDOW_EVENTS = events_t'((1 << EV_LOCK) | (1 << EV_HOLDOVER) |
+                                                (1 << EV_LOS) | (1 << EV_SEQ_JUMP) |
+                                                (1 << EV_CRC_ERR) | (1 << EV_CODE_ERR) |
+                                                (1 << EV_WIN_REJ) | (1 << EV_TDC_MISS) |
+                                                (1 << EV_MISS));
+
+  // Flop count behind the gate, for the power figures. It leaves out the event
+  // bits of other units and the report's reserved command bit, whose flops
+  // synthesis removes as constant or unread.
   // verilog_format: off
   localparam int unsigned STATE_FLOPS  = $bits(state_q) + $bits(locked_q) + $bits(stepped_q) +
                                          $bits(step_cv_q) + $bits(miss_cnt_q) +
                                          $bits(arrival_q) + $bits(weff_q);
   localparam int unsigned JOB_FLOPS    = $bits(job_state_q) + $bits(outcome_q) + $bits(job_q) +
-                                         $bits(err_q) + $bits(step_arr_q) + $bits(step_lo_q);
+                                         $bits(err_hi_q) + $bits(step_arr_q) + $bits(step_lo_q);
   localparam int unsigned OUT_FLOPS    = $bits(req_q) + $bits(req_valid_q) + $bits(seq_load_q) +
                                          $bits(load_late_q) + $bits(fresh_q) + $bits(seq_val_q) +
-                                         $bits(seq_ref_q) + $bits(rpt_q) + $bits(rpt_arm_q) +
-                                         $bits(rpt_valid_q) + $bits(events_q);
+                                         $bits(seq_ref_q) + $bits(rpt_q) -
+                                         $bits(rpt_q.cmd.rsvd) + $bits(rpt_arm_q) +
+                                         $bits(rpt_valid_q) + $countones(WINDOW_EVENTS);
   localparam int unsigned GATED_FLOPS  = STATE_FLOPS + JOB_FLOPS + OUT_FLOPS;
   // verilog_format: on
 
@@ -382,8 +392,7 @@ module vp_sync_window
 
   // Step arrival in two halves, the lower one registered with its borrow
   assign step_arrival = {
-    step_arr_q[TIME_W-1:HALF_W] - err_q[TIME_W-1:HALF_W] - HALF_W'(step_lo_q[HALF_W]),
-    step_lo_q[HALF_W-1:0]
+    step_arr_q[TIME_W-1:HALF_W] - err_hi_q - HALF_W'(step_lo_q[HALF_W]), step_lo_q[HALF_W-1:0]
   };
 
   assign miss_cnt_inc = (miss_cnt_q == '1) ? miss_cnt_q : miss_cnt_q + 1'b1;
@@ -412,7 +421,7 @@ module vp_sync_window
     job_state_d = job_state_q;
     outcome_d = outcome_q;
     job_d = job_q;
-    err_d = err_q;
+    err_hi_d = err_hi_q;
     step_arr_d = step_arr_q;
     step_lo_d = step_lo_q;
     req_d = req_q;
@@ -634,7 +643,7 @@ module vp_sync_window
 
     if (servo_done_i) begin
       job_d = 1'b0;
-      err_d = servo_res_i.step_val;
+      err_hi_d = servo_res_i.step_val[TIME_W-1:HALF_W];
       step_lo_d = {1'b0, step_arr_q[HALF_W-1:0]} - {1'b0, servo_res_i.step_val[HALF_W-1:0]};
     end
 
@@ -732,7 +741,7 @@ module vp_sync_window
       job_state_q <= JOB_IDLE;
       outcome_q <= OUT_MISS;
       job_q <= 1'b0;
-      err_q <= '0;
+      err_hi_q <= '0;
       step_arr_q <= '0;
       step_lo_q <= '0;
       req_q <= '0;
@@ -757,7 +766,7 @@ module vp_sync_window
       job_state_q <= job_state_d;
       outcome_q <= outcome_d;
       job_q <= job_d;
-      err_q <= err_d;
+      err_hi_q <= err_hi_d;
       step_arr_q <= step_arr_d;
       step_lo_q <= step_lo_d;
       req_q <= req_d;
@@ -881,6 +890,7 @@ module vp_sync_window
   `VP_ASSERT(a_req_pulse, servo_req_valid_o |=> !servo_req_valid_o, clk_i, rst_ni)
   `VP_ASSERT(a_rpt_pulse, rpt_valid_o |=> !rpt_valid_o, clk_i, rst_ni)
   `VP_ASSERT(a_seq_load_pulse, seq_load_o |=> !seq_load_o, clk_i, rst_ni)
+  `VP_ASSERT(a_events_own, (events_o & ~WINDOW_EVENTS) == '0, clk_i, rst_ni)
   `VP_ASSERT(a_one_error_per_frame, $onehot0({events_o[EV_TDC_MISS], events_o[EV_CODE_ERR],
                                               events_o[EV_CRC_ERR]}), clk_i, rst_ni)
   `VP_ASSERT(a_state_legal, state_o <= ST_LOS, clk_i, rst_ni)

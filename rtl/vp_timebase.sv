@@ -53,7 +53,6 @@ module vp_timebase
   localparam int unsigned HALF_W = TIME_W / 2;
 
   localparam time_t REF_LEAD_FINE = time_t'(REF_LEAD) << FINE_W;
-  localparam time_t ONE_CYCLE_FINE = time_t'(1) << FINE_W;
 
   typedef enum logic [3:0] {
     TB_CHECK  = 4'd0,
@@ -155,11 +154,12 @@ module vp_timebase
   logic      [      SPACE_W-1:0] space_q;
   logic      [      SPACE_W-1:0] space_d;
 
-  // Committed valley, the same time one cycle earlier, and the last valley passed
+  // Committed valley, its cycle less one, and the last valley passed. The fine
+  // part of the early time is that of vz_int_q, so only its cycle is stored.
   time_t                         vz_int_q;
   time_t                         vz_int_d;
-  time_t                         vz_early_q;
-  time_t                         vz_early_d;
+  coarse_t                       vz_early_q;
+  coarse_t                       vz_early_d;
   logic      [       PIDX_W-1:0] vz_pidx_q;
   logic      [       PIDX_W-1:0] vz_pidx_d;
   time_t                         last_int_q;
@@ -183,9 +183,11 @@ module vp_timebase
   period_t                       p_cur_q;
   period_t                       p_cur_d;
 
-  // Flop count behind the gate, for the power figures
+  // Flop count behind the gate, for the power figures. The catch-up flag and
+  // the record's period index are left out, because no unit of the block reads
+  // them and synthesis removes their flops.
   // verilog_format: off
-  localparam int unsigned SEQ_FLOPS    = $bits(state_q) + $bits(first_q) + $bits(catchup_q) +
+  localparam int unsigned SEQ_FLOPS    = $bits(state_q) + $bits(first_q) +
                                          $bits(committed_q) + $bits(step_val_q) +
                                          $bits(step_pend_q) + $bits(chk_lead_q) +
                                          $bits(chk_early_q);
@@ -197,8 +199,8 @@ module vp_timebase
                                          $bits(cu_clear_q) + $bits(space_q);
   localparam int unsigned VALLEY_FLOPS = $bits(vz_int_q) + $bits(vz_early_q) + $bits(vz_pidx_q) +
                                          $bits(last_int_q);
-  localparam int unsigned REC_FLOPS    = $bits(rec_q) + $bits(rec_valid_q) + $bits(valley_q) +
-                                         $bits(boundary_q);
+  localparam int unsigned REC_FLOPS    = $bits(rec_q) - $bits(rec_q.pidx) + $bits(rec_valid_q) +
+                                         $bits(valley_q) + $bits(boundary_q);
   localparam int unsigned FRAME_FLOPS  = $bits(zf_last_q) + $bits(seq_q) + $bits(pidx_q) +
                                          $bits(p_cur_q);
   localparam int unsigned GATED_FLOPS  = SEQ_FLOPS + ACC_FLOPS + COMMIT_FLOPS + VALLEY_FLOPS +
@@ -217,7 +219,7 @@ module vp_timebase
 
   assign lead_cycle = acc_lead_q[TIME_W-1:FINE_W];
   assign vz_cycle = vz_int_q[TIME_W-1:FINE_W];
-  assign early_cycle = vz_early_q[TIME_W-1:FINE_W];
+  assign early_cycle = vz_early_q;
   assign p_k_int = p_k_q[PERIOD_W-1:PERIOD_FRAC_W];
   assign p_k_frac = p_k_q[PERIOD_FRAC_W-1:0];
 
@@ -250,22 +252,22 @@ module vp_timebase
   // Period arithmetic
   // ===========================================================================
 
-  logic  [FRAME_LEN_W-1:0] frame_len;
-  logic  [FRAME_LEN_W-1:0] pidx_inc;
-  logic  [     PIDX_W-1:0] pidx_next;
-  time_t                   int_part;
-  time_t                   int_inc;
-  time_t                   int_sum;
-  time_t                   lead_part;
-  time_t                   lead_inc;
-  time_t                   lead_sum;
-  time_t                   acc_early;
-  time_t                   acc_stepped;
-  time_t                   lead_stepped;
-  time_t                   vz_stepped;
-  time_t                   early_stepped;
-  time_t                   zf_stepped;
-  time_t                   last_stepped;
+  logic    [FRAME_LEN_W-1:0] frame_len;
+  logic    [FRAME_LEN_W-1:0] pidx_inc;
+  logic    [     PIDX_W-1:0] pidx_next;
+  time_t                     int_part;
+  time_t                     int_inc;
+  time_t                     int_sum;
+  time_t                     lead_part;
+  time_t                     lead_inc;
+  time_t                     lead_sum;
+  coarse_t                   acc_early;
+  time_t                     acc_stepped;
+  time_t                     lead_stepped;
+  time_t                     vz_stepped;
+  coarse_t                   early_stepped;
+  time_t                     zf_stepped;
+  time_t                     last_stepped;
 
   // Frame length 0 reads as 256
   assign frame_len = (frame_m_i == '0) ? FRAME_LEN_W'(256) : {1'b0, frame_m_i};
@@ -279,13 +281,15 @@ module vp_timebase
   assign lead_inc = acc_lead_q + TIME_W'(p_k_int) + 1'b1;
   assign int_sum = carry_q ? int_inc_q : int_part_q;
   assign lead_sum = carry_q ? lead_inc_q : lead_part_q;
-  assign acc_early = acc_int_q - ONE_CYCLE_FINE;
+  assign acc_early = acc_int_q[TIME_W-1:FINE_W] - 1'b1;
 
   // Step adders, kept apart from the period adder
   assign acc_stepped = add_split(acc_int_q, time_t'(step_val_q), 1'b0);
   assign lead_stepped = add_split(acc_lead_q, time_t'(step_val_q), 1'b0);
   assign vz_stepped = add_split(vz_int_q, time_t'(step_val_q), 1'b0);
-  assign early_stepped = add_split(vz_early_q, time_t'(step_val_q), 1'b0);
+  assign early_stepped = coarse_t'(add_split(
+      {vz_early_q, vz_int_q[FINE_W-1:0]}, time_t'(step_val_q), 1'b0
+  ) >> FINE_W);
   assign zf_stepped = add_split(zf_last_q, time_t'(step_val_q), 1'b0);
   assign last_stepped = add_split(last_int_q, time_t'(step_val_q), 1'b0);
 
@@ -595,7 +599,7 @@ module vp_timebase
       cu_clear_q <= 1'b0;
       space_q <= '0;
       vz_int_q <= '0;
-      vz_early_q <= -ONE_CYCLE_FINE;
+      vz_early_q <= '1;
       last_int_q <= '0;
       vz_pidx_q <= '0;
       rec_q <= '0;
@@ -687,7 +691,7 @@ module vp_timebase
   `VP_ASSERT(a_valley_pulse, valley_o |=> !valley_o, clk_i, rst_ni)
   `VP_ASSERT(a_valley_on_time, valley_o |-> (coarse_o == vz_cycle), clk_i, rst_ni)
   `VP_ASSERT(a_lead_tracks, (acc_int_q - acc_lead_q) == REF_LEAD_FINE, clk_i, rst_ni)
-  `VP_ASSERT(a_early_tracks, (vz_int_q - vz_early_q) == ONE_CYCLE_FINE, clk_i, rst_ni)
+  `VP_ASSERT(a_early_tracks, (vz_cycle - vz_early_q) == coarse_t'(1), clk_i, rst_ni)
   `VP_ASSERT(a_boundary_index, boundary_o |-> (pidx_o == '0), clk_i, rst_ni)
   `VP_ASSERT(a_state_legal, state_q <= TB_GAP, clk_i, rst_ni)
 
