@@ -23,16 +23,13 @@ void chain_2(Env& env) {
   Scenario s1 = s0;
   s1.dut_ppm = -60;
   Bench b1(env, s1);
-  b1.dut = &env.add_dut(s1.dut_ppm, 1.3);
-  b1.master = b0.master;
   const double hop_ns = 23.9;
-  env.chain(*b0.dut, *b1.dut, hop_ns, 200);
+  b1.create_below(b0, hop_ns);
   Dut& d0 = *b0.dut;
   Dut& d1 = *b1.dut;
 
   b0.start();
-  env.reset(d1, 6);
-  b1.program();
+  b1.start();
   b0.enable();
   b1.enable();
 
