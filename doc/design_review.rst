@@ -252,8 +252,8 @@ Specification.
      - serious
      - M·T of at least 2,048 cycles in a chain of two or more modules
        (sections 12.3 and 16)
-     - sys/range_2m_m9 (single module at the smallest M); a two-module chain
-       at that spacing is not tested yet
+     - sys/range_2m_m9 (single module at the smallest M), sys/chain_2m_m9
+       (two modules at M·T = 2,160 cycles)
    * - C2
      - A request held behind a SYNC frame forwarded without CAL_FOLLOWS
        reaches a responder whose hold has ended, so the exchange times out
@@ -269,8 +269,8 @@ Specification.
      - serious
      - while HOP_DEFAULT is 0 the hop is not complete until a run is done, and
        a failed first run is repeated after 64 frames (section 12.3)
-     - sys/chain_4_m8, sys/chain_4_m16 (the last module repeats its runs);
-       the module below enabled late is not tested yet
+     - sys/chain_4_m8, sys/chain_4_m16 (the last module repeats its runs),
+       sys/cal_below_late (the module below enabled after the failed run)
    * - C4
      - The stated bound on the calibrated hop delay was exceeded by a run at
        4.3 σ of jitter.

@@ -131,6 +131,23 @@ chain of modules. They are listed below with the targets they measure.
                        turnaround (12.5) and forwarded correction (12.1) recomputed,
                        constant residence, no request while a SYNC frame is in
                        progress; also at NPH = 1, FINE_W = 4 and NPH = 8, FINE_W = 6
+   chain_2m_m9         master and two modules at 2 MHz, M = 9 (M·T = 2,160 cycles,
+                       the closest spacing section 16 allows in a chain), ±100 ppm,
+                       200 ps RMS jitter (design review C1): both first runs end,
+                       the hop delay checked as in cal_sweep, CORR_VALID forwarded
+                       only after the first done run, the whole chain locked under
+                       200 periods and with the model, both modules under 250 ps RMS
+                       and 1 ns peak over 4,000 periods from their lock, then a run
+                       of 128 exchanges (LOG2 = 7) checked the same way, and every
+                       forwarded frame launched 958 to 968 cycles after its leading
+                       edge, within 4 cycles of each other
+   cal_below_late      the module below held in OFF until the first run above has
+                       failed (design review C3): RETRY + 1 exchanges with dn_rx_en_o
+                       on for TIMEOUT + 1 cycles each, HOP_DELAY still 0, the repeat
+                       started by the 64th SYNC frame reported after CAL_FAIL,
+                       CORR_VALID clear until that run is done, done within 1,168
+                       periods of the enable below, then the module below locks with
+                       the model and stays under 1 ns peak over 30 frames
    chain_4_m8,         master and four modules from cold, crystals alternating at
    chain_4_m16         ±100 ppm, 200 ps RMS jitter, seeds 1 to 3: whole chain locked
                        under 200 periods, lock against the model, every module under
@@ -194,12 +211,13 @@ below. The measured figures are in the README.
    * - tracking under 250 ps RMS and 1 ns peak over 4,000 periods on a
        four-hop chain
      - make test
-     - sys/track_from_lock and sys/track_4000 (one hop), sys/chain_2 (two
-       hops), sys/chain_4_m8 and sys/chain_4_m16 (four hops, three seeds)
+     - sys/track_from_lock and sys/track_4000 (one hop), sys/chain_2 and
+       sys/chain_2m_m9 (two hops), sys/chain_4_m8 and sys/chain_4_m16 (four
+       hops, three seeds)
    * - lock from cold under 200 periods
      - make test
      - sys/lock_cold_m8, sys/lock_cold_m16, and the whole chain in
-       sys/chain_4_m8, sys/chain_4_m16 and sys/chain_8
+       sys/chain_2m_m9, sys/chain_4_m8, sys/chain_4_m16 and sys/chain_8
    * - holdover error under 1 ns after 16 missed frames
      - make test
      - sys/holdover_16
@@ -227,7 +245,6 @@ counts 2 and 8 only (formal/README.rst). Eight cover points wait for a
 directed test and are excluded with that reason (hop calibration tag
 mismatch, start while busy, overlapping runs and an unsettled response, two
 meetings in the master-time conversion, a register write in the cycle of a
-capture or an event, a late window). Two faults of the chain review have no
-test yet (design review C1 and C3). The sign-off flow (placement and routing,
+capture or an event, a late window). The sign-off flow (placement and routing,
 equivalence of the routed netlist, gate-level simulation) runs outside CI
 with ``make pnr``, ``make equiv`` and ``make gate-sim``.
