@@ -38,7 +38,7 @@ UNIT_SIDE_COMBOS = [(1, 4), (8, 6)]
 PROOF_TIMEOUT = 1500
 
 # System tests also run with the formal properties bound into their units
-PROPS_TESTS = ["lock_cold_m16", "pulses", "no_overlap", "reset_mid", "los", "chain_2"]
+PROPS_TESTS = ["lock_cold_m16", "pulses", "no_overlap", "reset_mid", "los", "chain_2", "catchup_step"]
 FORMAL_TIMEOUT = 1500
 
 

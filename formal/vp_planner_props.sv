@@ -4,12 +4,13 @@
 
 // Each plan is checked against the period of the record that asked for it.
 // Records are assumed at least REC_SPACING cycles apart and reports at least
-// RPT_SPACING apart, as the time base and the window issue them in normal
-// operation.
+// RPT_SPACING apart, as the time base and the window issue them. The time
+// base sends records at its minimum spacing of 8 cycles in a catch-up and
+// after a phase step.
 module vp_planner_props
   import vp_pkg::*;
 #(
-    parameter int unsigned REC_SPACING = 9,
+    parameter int unsigned REC_SPACING = 8,
     parameter int unsigned RPT_SPACING = 4,
     // Shortest period allowed by the programming limits
     parameter int unsigned T_MIN = (2 * (COMMIT_LEAD + REF_LEAD)) << FINE_W,
@@ -94,6 +95,11 @@ module vp_planner_props
   // ===========================================================================
 
   logic            contract_ok;
+  logic            rec_spaced;
+  logic            rec_period_ok;
+  logic            rpt_spaced;
+  logic            rpt_count_ok;
+  logic            rpt_cmd_ok;
   logic            period_smooth;
   pint_t           period_change;
   pint_t           slew_limit;
@@ -105,12 +111,15 @@ module vp_planner_props
   assign period_smooth = !slewing || !period_valid_q ||
       (period_change <= (period_q >> T_STEP_SHIFT));
 
-  assign contract_ok = (!rec_valid_i || ((int'(rec_age_q) >= REC_SPACING - 1) &&
-                                         (int'(rec_i.p_int) >= T_MIN) && period_smooth)) &&
-      (!rpt_valid_i || ((int'(rpt_age_q) >= RPT_SPACING - 1) && (rpt_i.n_active != '0) &&
-                        (rpt_i.n_active <= nact_t'(MAX_N)) &&
-                        (!rpt_i.cmd.valid || ((rpt_i.cmd.n_new != '0) &&
-                                              (rpt_i.cmd.n_new <= nact_t'(MAX_N))))));
+  assign rec_spaced = int'(rec_age_q) >= REC_SPACING - 1;
+  assign rec_period_ok = int'(rec_i.p_int) >= T_MIN;
+  assign rpt_spaced = int'(rpt_age_q) >= RPT_SPACING - 1;
+  assign rpt_count_ok = (rpt_i.n_active != '0) && (rpt_i.n_active <= nact_t'(MAX_N));
+  assign rpt_cmd_ok = !rpt_i.cmd.valid ||
+      ((rpt_i.cmd.n_new != '0) && (rpt_i.cmd.n_new <= nact_t'(MAX_N)));
+
+  assign contract_ok = (!rec_valid_i || (rec_spaced && rec_period_ok && period_smooth)) &&
+      (!rpt_valid_i || (rpt_spaced && rpt_count_ok && rpt_cmd_ok));
 
   assign slew_limit = period_q >> SLEW_SHIFT;
 
@@ -150,11 +159,27 @@ module vp_planner_props
   c_plan :
   cover property (@(posedge clk_i) rst_ni && off_valid_i && active_i[NPH-1]);
 `else
-  // Left out where the system testbench binds the properties
-`ifndef VP_PROPS_BOUND
+  // Input contract, one assertion per clause
   m_input_contract :
   assert property (@(posedge clk_i) disable iff (!rst_ni) contract_ok);
-`endif
+
+  m_rec_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_i |-> rec_spaced);
+
+  m_rec_period_min :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_i |-> rec_period_ok);
+
+  m_rec_period_smooth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_i |-> period_smooth);
+
+  m_rpt_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_valid_i |-> rpt_spaced);
+
+  m_rpt_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_valid_i |-> rpt_count_ok);
+
+  m_rpt_cmd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_valid_i |-> rpt_cmd_ok);
 
   for (genvar i = 0; i < NPH; i++) begin : g_phase_sva
     a_offset_below_period :
