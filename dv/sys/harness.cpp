@@ -768,4 +768,192 @@ unsigned Env::check_registers(Dut& dut, const char* where, bool verbose) {
   return bad;
 }
 
+// =============================================================================
+// Hop calibration against the link
+// =============================================================================
+
+namespace {
+
+// y in force at a cycle, and the true offset of a module's clock from the master, both in 2^-28
+int32_t y_at(const Dut& d, int64_t cycle) {
+  int32_t y = 0;
+  for (const auto& e : d.model->y_log()) {
+    if (e.first > cycle) break;
+    y = e.second;
+  }
+  return y;
+}
+
+double true_offset(const Dut& d, const Master& master) { return (master.cycle_fs() / d.cycle_fs() - 1.0) * 268435456.0; }
+
+// Physical time of a launch edge
+double launch_fs(const Dut& d, int64_t launch_fine) {
+  return static_cast<double>(d.edge_fs(d.origin() + (launch_fine >> d.fine_w)));
+}
+
+}  // namespace
+
+HopTruth hop_truth(const Dut& up, const Dut& dn, const Master& master, double delay_fs, uint32_t hop_read,
+                   int64_t from_fs, unsigned log2, uint32_t timeout) {
+  HopTruth h;
+  const unsigned fw = up.fine_w;
+  const Line& down = *up.dn_tx_port->line;
+  const Line& back = *dn.up_tx_port->line;
+  const unsigned n = 1u << log2;
+  const double y_scale = 268435456.0;
+  double jitter = 0, rtt = 0, turn_err = 0;
+  int64_t last_t4 = 0;
+  for (const LinkFrame& req : down.frames) {
+    if (h.exchanges == n) break;
+    if (!req.launched || !req.complete || !req.stamped || req.lead_fs < from_fs || req.launch_epoch != up.epoch()) {
+      continue;
+    }
+    const Decoded q = decode_chips(*req.chips, true, false);
+    if (q.cls != kRxOk || q.frame.type != kCalReq) continue;
+    for (const LinkFrame& resp : back.frames) {
+      if (!resp.launched || !resp.complete || resp.lead_fs < req.lead_fs) continue;
+      const Decoded r = decode_chips(*resp.chips, true, false);
+      if (r.cls != kRxOk || r.frame.type != kCalResp || r.frame.seq != q.frame.seq) continue;
+      if (!resp.stamped || resp.ts_epoch != up.epoch() || !r.frame.corr_valid) break;
+      if ((resp.ts_fine >> fw) + kCalRespBits * kBitCycles > (req.launch_fine >> fw) + timeout) break;
+
+      // Good exchange: edge jitter on both links and the turnaround's conversion error
+      const double t1 = launch_fs(up, req.launch_fine);
+      const double t3 = launch_fs(dn, resp.launch_fine);
+      jitter += (static_cast<double>(req.lead_fs) - t1 - delay_fs) + (static_cast<double>(resp.lead_fs) - t3 - delay_fs);
+      rtt += static_cast<double>(resp.lead_fs) - t1;
+      const double turn = t3 - static_cast<double>(req.lead_fs);
+      const int32_t y_rsp = y_at(dn, (resp.launch_fine >> fw) - 21);
+      turn_err += turn * (y_rsp - true_offset(dn, master)) / y_scale;
+      last_t4 = resp.ts_fine;
+      ++h.exchanges;
+      break;
+    }
+  }
+  if (h.exchanges == 0) return h;
+  const double y_req = y_at(up, (last_t4 >> fw) + kCalRespBits * kBitCycles);
+  const double dy_req = y_req - true_offset(up, master);
+  const double k = 2.0 * h.exchanges * 1e3;
+  h.error_ps = (hop_read * master.cycle_fs() / 128.0 - delay_fs) / 1e3;
+  h.jitter_ps = jitter / k;
+  h.freq_req_ps = -rtt * dy_req / y_scale / k;
+  h.freq_rsp_ps = turn_err / k;
+  h.residual_ps = h.error_ps - h.jitter_ps - h.freq_req_ps - h.freq_rsp_ps;
+  h.y_req_ppm = dy_req / y_scale * 1e6;
+  return h;
+}
+
+void report_hops(const char* prefix, const std::vector<HopTruth>& hops) {
+  char name[64];
+  double sum = 0, sum2 = 0, res = 0, res2 = 0;
+  for (size_t i = 0; i < hops.size(); ++i) {
+    const HopTruth& h = hops[i];
+    report.info("%s hop %zu: error %.1f ps = jitter %.1f + requester y %.1f (y off by %.2f ppm) + responder y %.1f + "
+                "residual %.1f, over %u exchanges",
+                prefix, i + 1, h.error_ps, h.jitter_ps, h.freq_req_ps, h.y_req_ppm, h.freq_rsp_ps, h.residual_ps,
+                h.exchanges);
+    std::snprintf(name, sizeof(name), "%s_hop_residual_ps_%zu", prefix, i + 1);
+    report.figure(name, h.residual_ps, "ps");
+    sum += h.error_ps;
+    sum2 += h.error_ps * h.error_ps;
+    res += h.residual_ps;
+    res2 += h.residual_ps * h.residual_ps;
+  }
+  const double n = static_cast<double>(std::max<size_t>(1, hops.size()));
+  auto spread = [n](double s, double s2) { return std::sqrt(std::max(0.0, s2 / n - (s / n) * (s / n))); };
+  std::snprintf(name, sizeof(name), "%s_hop_error_mean", prefix);
+  report.figure(name, sum / n, "ps");
+  std::snprintf(name, sizeof(name), "%s_hop_error_spread", prefix);
+  report.figure(name, spread(sum, sum2), "ps RMS about the mean");
+  std::snprintf(name, sizeof(name), "%s_hop_residual_mean", prefix);
+  report.figure(name, res / n, "ps");
+  std::snprintf(name, sizeof(name), "%s_hop_residual_spread", prefix);
+  report.figure(name, spread(res, res2), "ps RMS about the mean");
+}
+
+// =============================================================================
+// Register checks after every window outcome
+// =============================================================================
+
+namespace {
+constexpr int64_t kQuietCycles = 160;
+}
+
+WindowChecker::WindowChecker(Env& env, const std::vector<Dut*>& duts, int64_t late_cycles)
+    : env_(env), late_cycles_(late_cycles) {
+  for (Dut* d : duts) {
+    Watch w;
+    w.dut = d;
+    w.windows = d->model->windows().size();
+    w.updates = d->model->updates().size();
+    w.state = d->model->state();
+    watch_.push_back(w);
+  }
+}
+
+// Notes new outcomes and says whether a check is due
+bool WindowChecker::poll() {
+  bool due = false;
+  for (Watch& w : watch_) {
+    const BlockModel& m = *w.dut->model;
+    if (m.windows().size() != w.windows || m.updates().size() != w.updates || m.state() != w.state) {
+      w.windows = m.windows().size();
+      w.updates = m.updates().size();
+      w.state = m.state();
+      w.quiet = w.dut->edge_index() + kQuietCycles;
+      w.late = late_cycles_ > 0 ? w.dut->edge_index() + late_cycles_ : -1;
+    }
+    const int64_t edge = w.dut->edge_index();
+    if ((w.quiet >= 0 && edge >= w.quiet) || (w.late >= 0 && edge >= w.late)) due = true;
+  }
+  return due;
+}
+
+void WindowChecker::check(Watch& w, size_t i) {
+  Dut& d = *w.dut;
+  ++checks;
+  if (env_.check_registers(d, w.quiet >= 0 ? "after window" : "periods after window")) {
+    ++mismatches;
+    const BlockModel& m = *d.model;
+    report.info("%s model cycle %lld, state %s, windows %zu, updates %zu", d.name.c_str(),
+                static_cast<long long>(d.coarse()), state_name(m.state()), m.windows().size(), m.updates().size());
+    if (!m.windows().empty()) {
+      const WindowRecord& r = m.windows().back();
+      report.info("  last window seq %u outcome %d at cycle %lld, Zf %lld, pred %lld", r.seq, r.outcome,
+                  static_cast<long long>(r.outcome_cycle), static_cast<long long>(r.zf),
+                  static_cast<long long>(r.pred));
+    }
+    if (on_mismatch) on_mismatch(i);
+  }
+  const uint32_t ev = env_.read(d, reg::kEvent);
+  w.events |= ev;
+  if (ev) env_.write(d, reg::kEvent, ev);
+}
+
+bool WindowChecker::run_until(const std::function<bool()>& done, int64_t limit_fs) {
+  const int64_t end = env_.now_fs() + limit_fs;
+  while (true) {
+    poll();
+    for (size_t i = 0; i < watch_.size(); ++i) {
+      Watch& w = watch_[i];
+      const int64_t edge = w.dut->edge_index();
+      if (w.quiet >= 0 && edge >= w.quiet) {
+        check(w, i);
+        w.quiet = -1;
+      } else if (w.late >= 0 && edge >= w.late) {
+        check(w, i);
+        w.late = -1;
+      }
+    }
+    if (done()) return true;
+    if (env_.now_fs() > end) return false;
+    env_.run_until([&] { return done() || poll() || env_.now_fs() > end; }, end - env_.now_fs() + 1);
+  }
+}
+
+void WindowChecker::run_fs(int64_t duration_fs) {
+  const int64_t end = env_.now_fs() + duration_fs;
+  run_until([&] { return env_.now_fs() >= end; }, duration_fs + 1);
+}
+
 }  // namespace vp

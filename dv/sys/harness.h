@@ -371,6 +371,68 @@ class Env {
   int64_t now_ = 0;
 };
 
+// =============================================================================
+// Register checks after every window outcome of several modules
+// =============================================================================
+
+// Every module is compared with its model at a quiet point after each window
+// outcome, step or state change, and again a few periods later once the staged
+// period word is in force. The checks are spread over the modules as their
+// outcomes come, so no module's window is skipped while another is read.
+class WindowChecker {
+ public:
+  WindowChecker(Env& env, const std::vector<Dut*>& duts, int64_t late_cycles);
+
+  void run_fs(int64_t duration_fs);
+  bool run_until(const std::function<bool()>& done, int64_t limit_fs);
+
+  // EVENT bits seen and cleared by the checks of one module
+  uint32_t events(size_t i) const { return watch_[i].events; }
+
+  unsigned checks = 0;
+  unsigned mismatches = 0;
+  std::function<void(size_t)> on_mismatch;  // index of the module that differed
+
+ private:
+  struct Watch {
+    Dut* dut = nullptr;
+    size_t windows = 0, updates = 0;
+    unsigned state = 0;
+    int64_t quiet = -1;  // clock edge of the next check, -1 for none
+    int64_t late = -1;
+    uint32_t events = 0;
+  };
+  bool poll();
+  void check(Watch& w, size_t i);
+
+  Env& env_;
+  std::vector<Watch> watch_;
+  int64_t late_cycles_;
+};
+
+// =============================================================================
+// Hop calibration against the link's own delay and jitter
+// =============================================================================
+
+// Error terms of one run, in ps of master time, from the first 2^log2 good
+// exchanges launched after from_fs. The residual is what the link's jitter
+// and the two modules' frequency estimates do not explain.
+struct HopTruth {
+  unsigned exchanges = 0;
+  double error_ps = 0;     // HOP_DELAY against the link delay
+  double jitter_ps = 0;    // mean jitter of the request and response edges
+  double freq_req_ps = 0;  // round trips converted with the requester's y
+  double freq_rsp_ps = 0;  // turnarounds converted with the responder's y
+  double residual_ps = 0;
+  double y_req_ppm = 0;    // requester's y against its true offset, after the last exchange
+};
+
+HopTruth hop_truth(const Dut& up, const Dut& dn, const Master& master, double delay_fs, uint32_t hop_read,
+                   int64_t from_fs = 0, unsigned log2 = 3, uint32_t timeout = 256);
+
+// Figures of every hop of a test, with the mean and spread over its hops
+void report_hops(const char* prefix, const std::vector<HopTruth>& hops);
+
 // Generic access to Verilated port words of any width
 template <typename T>
 inline uint64_t port_bits(const T& value, unsigned lsb, unsigned width) {

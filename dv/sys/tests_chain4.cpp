@@ -17,10 +17,38 @@ constexpr unsigned kMods = 4;
 constexpr double kColdLimit = 2000;  // periods allowed for the whole chain to lock
 constexpr double kTrackPeriods = 4000;
 
+// The CI run with a register check after every window tracks for 1,600
+// periods only, to stay within the time of one system test
+constexpr double kEveryTrackPeriods = 1600;
+
 void figure(const char* base, unsigned index, double value, const char* unit) {
   char name[64];
   std::snprintf(name, sizeof(name), "%s%u", base, index);
   report.figure(name, value, unit);
+}
+
+// Last updates of a module that differs from its model, with the correction
+// and y of each frame by step 1 of section 6.1 both ways
+void explain(const Dut& d) {
+  const auto& ups = d.model->updates();
+  for (size_t u = ups.size() > 3 ? ups.size() - 3 : 0; u < ups.size(); ++u) {
+    report.info("%s model update seq %u e_full %d cycle %lld state %u", d.name.c_str(), ups[u].seq, ups[u].e_full,
+                static_cast<long long>(ups[u].cycle), ups[u].state);
+    for (const LinkFrame& lf : d.up_line->frames) {
+      if (!lf.stamped || static_cast<uint32_t>(lf.ts_fine) != ups[u].ts) continue;
+      const Decoded dec = decode_chips(*lf.chips, true, false);
+      int32_t y = 0;
+      for (const auto& e : d.model->y_log()) {
+        if (e.first < ups[u].cycle) y = e.second;
+      }
+      const int64_t corr = dec.frame.corr;
+      const int64_t spec = corr + floor_shift((corr >> 6) * y, 22);
+      const int64_t whole = corr + floor_shift(corr * y, 28);
+      report.info("   ts %u corr %lld y %d: c_loc %lld (spec), %lld (corr·y >> 28), c_f %lld / %lld", ups[u].ts,
+                  static_cast<long long>(corr), y, static_cast<long long>(spec), static_cast<long long>(whole),
+                  static_cast<long long>(spec >> (7 - d.fine_w)), static_cast<long long>(whole >> (7 - d.fine_w)));
+    }
+  }
 }
 
 // =============================================================================
@@ -29,8 +57,9 @@ void figure(const char* base, unsigned index, double value, const char* unit) {
 
 // Crystals alternate at +100 and -100 ppm from a master at -100 ppm, so
 // neighbours differ by 200 ppm. Every module is measured over 4,000 periods
-// from its own lock.
-void chain4(Env& env, unsigned m) {
+// from its own lock. With every set, each module's registers are compared
+// with its model after each of its window outcomes from enable to the end.
+void chain4(Env& env, unsigned m, bool every, double track_periods = kTrackPeriods) {
   Scenario s0;
   s0.m = m;
   s0.master_ppm = -100;
@@ -66,8 +95,16 @@ void chain4(Env& env, unsigned m) {
   };
   unsigned locked = 0;
   const bool trace = std::getenv("VP_TRACE") != nullptr;
+  std::vector<Dut*> all;
+  for (unsigned i = 0; i < kMods; ++i) all.push_back(&chain.dut(i));
+  WindowChecker checker(env, all, static_cast<int64_t>(3.5 * s0.period_cycles));
+  checker.on_mismatch = [&](size_t i) { explain(chain.dut(i)); };
   while (locked < kMods && env.now_fs() - start < static_cast<int64_t>(kColdLimit * period)) {
-    env.run_fs(static_cast<int64_t>(period));
+    if (every) {
+      checker.run_fs(static_cast<int64_t>(period));
+    } else {
+      env.run_fs(static_cast<int64_t>(period));
+    }
     for (unsigned i = 0; i < kMods; ++i) {
       const uint32_t st = chain[i].status();
       if (trace) {
@@ -102,40 +139,29 @@ void chain4(Env& env, unsigned m) {
   CHECK(locked == kMods && cold < 200, "whole chain locked after %.1f periods (target 200)", cold);
   if (locked < kMods) return;
 
-  // Tracking frame by frame against the models until the last module has 4,000 periods
-  const double end_fs = *std::max_element(lock_fs, lock_fs + kMods) + (kTrackPeriods + 2) * period;
+  // Tracking until the last module has its tracked periods
+  const double end_fs = *std::max_element(lock_fs, lock_fs + kMods) + (track_periods + 2) * period;
   const double tracked_fs = static_cast<double>(env.now_fs());
   RxShare rx_track[kMods];
   for (unsigned i = 0; i < kMods; ++i) rx_track[i] = RxShare::of(chain.dut(i));
-  const bool every = std::getenv("VP_CHECK_EVERY") != nullptr;
-  for (unsigned f = 0; static_cast<double>(env.now_fs()) < end_fs; ++f) {
-    for (unsigned i = 0; i < kMods; ++i) {
-      const unsigned errors = report.errors;
-      chain[i].run_frames(1, every || f % 16 == 0);
-      if (every && report.errors != errors) {
-        const auto& ups = chain.dut(i).model->updates();
-        for (size_t u = ups.size() > 3 ? ups.size() - 3 : 0; u < ups.size(); ++u) {
-          report.info("m%u model update seq %u e_full %d cycle %lld state %u", i + 1, ups[u].seq, ups[u].e_full,
-                      static_cast<long long>(ups[u].cycle), ups[u].state);
-
-          // Correction and y of that frame, with step 1 of section 6.1 both ways
-          const Dut& d = chain.dut(i);
-          for (const LinkFrame& lf : d.up_line->frames) {
-            if (!lf.stamped || static_cast<uint32_t>(lf.ts_fine) != ups[u].ts) continue;
-            const Decoded dec = decode_chips(*lf.chips, true, false);
-            int32_t y = 0;
-            for (const auto& e : d.model->y_log()) {
-              if (e.first < ups[u].cycle) y = e.second;
-            }
-            const int64_t corr = dec.frame.corr;
-            const int64_t spec = corr + floor_shift((corr >> 6) * y, 22);
-            const int64_t whole = corr + floor_shift(corr * y, 28);
-            report.info("   ts %u corr %lld y %d: c_loc %lld (spec), %lld (corr·y >> 28), c_f %lld / %lld", ups[u].ts,
-                        static_cast<long long>(corr), y, static_cast<long long>(spec), static_cast<long long>(whole),
-                        static_cast<long long>(spec >> (7 - d.fine_w)), static_cast<long long>(whole >> (7 - d.fine_w)));
-          }
-        }
+  if (every) {
+    while (static_cast<double>(env.now_fs()) < end_fs) {
+      checker.run_fs(static_cast<int64_t>(period));
+      for (unsigned i = 0; i < kMods; ++i) {
+        if (cal_end_fs[i] >= 0) continue;
+        poll_cal(i, chain[i].status());
+        if (cal_end_fs[i] >= 0) rx_track[i] = rx_cal[i];
       }
+    }
+    size_t windows = 0;
+    for (unsigned i = 0; i < kMods; ++i) windows += chain.dut(i).model->windows().size();
+    report.figure("chain4_window_outcomes", static_cast<double>(windows), "windows of the four models");
+    report.figure("chain4_window_checks", checker.checks, "register comparisons");
+    CHECK(checker.checks >= windows, "%u register comparisons for %zu window outcomes", checker.checks, windows);
+  }
+  for (unsigned f = 0; !every && static_cast<double>(env.now_fs()) < end_fs; ++f) {
+    for (unsigned i = 0; i < kMods; ++i) {
+      chain[i].run_frames(1, f % 16 == 0);
       if (cal_end_fs[i] < 0) {
         poll_cal(i, chain[i].status());
         if (cal_end_fs[i] >= 0) rx_track[i] = rx_cal[i];
@@ -143,12 +169,12 @@ void chain4(Env& env, unsigned m) {
     }
   }
 
-  // Carrier zero of every module over 4,000 periods from its own lock. The
+  // Carrier zero of every module over the tracked periods from its own lock. The
   // measurement starts two periods after lock because the gates open at a valley.
   for (unsigned i = 0; i < kMods; ++i) {
     std::vector<double> err;
     const int64_t from = static_cast<int64_t>(lock_fs[i] + 2 * period);
-    const int64_t to = static_cast<int64_t>(lock_fs[i] + kTrackPeriods * period);
+    const int64_t to = static_cast<int64_t>(lock_fs[i] + track_periods * period);
     for (const auto& e : chain[i].zero_errors(from, to)) err.push_back(e.second / 1e3);
     double mean = 0;
     for (double x : err) mean += x;
@@ -156,7 +182,7 @@ void chain4(Env& env, unsigned m) {
     figure("chain4_zero_err_rms_m", i + 1, rms(err), "ps");
     figure("chain4_zero_err_peak_m", i + 1, peak(err), "ps");
     figure("chain4_zero_err_mean_m", i + 1, mean, "ps");
-    CHECK(err.size() >= 3900, "module %u: only %zu valleys measured", i + 1, err.size());
+    CHECK(err.size() >= track_periods - 100, "module %u: only %zu valleys measured", i + 1, err.size());
     CHECK(rms(err) <= 250, "module %u: carrier-zero error %.1f ps RMS from its lock (target 250)", i + 1, rms(err));
     CHECK(peak(err) <= 1000, "module %u: carrier-zero error %.1f ps peak from its lock (target 1000)", i + 1,
           peak(err));
@@ -165,8 +191,11 @@ void chain4(Env& env, unsigned m) {
   }
 
   // Hop calibrations and forwarded corrections of sections 12.1 to 12.5
+  std::vector<HopTruth> truths;
   for (unsigned i = 0; i + 1 < kMods; ++i) {
     const HopCheck h = check_hop(env, chain.dut(i), chain.dut(i + 1), chain.hop_ns[i] * 1e6, master);
+    truths.push_back(hop_truth(chain.dut(i), chain.dut(i + 1), master, chain.hop_ns[i] * 1e6, h.hop_read, 0, 3,
+                               env.read(chain.dut(i), reg::kCalCtrl) >> 16));
     figure("chain4_hop_error_ps_", i + 1, h.error_ps, "ps");
     figure("chain4_hop_bound_ps_", i + 1, h.bound_ps, "ps");
     report.info("hop %u: HOP_DELAY %u, predicted %lld, true %.2f units, %u exchanges, %u forwarded frames, "
@@ -191,6 +220,8 @@ void chain4(Env& env, unsigned m) {
           h.no_follows);
   }
 
+  report_hops("chain4", truths);
+
   // Receiver on-time from enable to the end of the module's first calibration
   // run, and after it (or after the whole chain locked, whichever is later)
   for (unsigned i = 0; i < kMods; ++i) {
@@ -210,12 +241,16 @@ void chain4(Env& env, unsigned m) {
   report.figure("chain4_tracked_from_periods", periods_since(tracked_fs), "periods from enable");
 }
 
-void chain_4_m8(Env& env) { chain4(env, 8); }
-void chain_4_m16(Env& env) { chain4(env, 16); }
+bool every_from_env() { return std::getenv("VP_CHECK_EVERY") != nullptr; }
+
+void chain_4_m8(Env& env) { chain4(env, 8, every_from_env()); }
+void chain_4_m16(Env& env) { chain4(env, 16, every_from_env()); }
+void chain_4_m16_every(Env& env) { chain4(env, 16, true, kEveryTrackPeriods); }
 
 Register r1("chain_4", chain_4_m16);
 Register r2("chain_4_m8", chain_4_m8);
 Register r3("chain_4_m16", chain_4_m16);
+Register r4("chain_4_m16_every", chain_4_m16_every);
 
 }  // namespace
 

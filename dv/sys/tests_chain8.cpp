@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <vector>
 
@@ -48,11 +49,25 @@ void chain_8(Env& env) {
   const double period = master.period_fs();
   const int64_t start = env.now_fs();
 
+  // With VP_CHECK_EVERY set, every module's registers are compared with its
+  // model after each of its window outcomes
+  const bool every = std::getenv("VP_CHECK_EVERY") != nullptr;
+  std::vector<Dut*> all;
+  for (unsigned i = 0; i < kMods; ++i) all.push_back(&chain.dut(i));
+  WindowChecker checker(env, all, static_cast<int64_t>(3.5 * s0.period_cycles));
+  auto run_until = [&](const std::function<bool()>& done, int64_t limit_fs) {
+    return every ? checker.run_until(done, limit_fs) : env.run_until(done, limit_fs);
+  };
+  auto run_fs = [&](int64_t duration_fs) {
+    const int64_t end = env.now_fs() + duration_fs;
+    run_until([&] { return env.now_fs() >= end; }, duration_fs + 1);
+  };
+
   // Cold start
   std::vector<double> lock(kMods, -1);
   unsigned locked = 0;
   while (locked < kMods && env.now_fs() - start < static_cast<int64_t>(kColdLimit * period)) {
-    env.run_fs(static_cast<int64_t>(2 * period));
+    run_fs(static_cast<int64_t>(2 * period));
     for (unsigned i = 0; i < kMods; ++i) {
       if (lock[i] < 0 && (chain[i].status() & 8)) {
         lock[i] = static_cast<double>(env.now_fs() - start) / period;
@@ -72,7 +87,7 @@ void chain_8(Env& env) {
   if (locked < kMods) return;
 
   // Gates of every module open at a valley after lock
-  env.run_fs(static_cast<int64_t>(4 * period));
+  run_fs(static_cast<int64_t>(4 * period));
   const int64_t from = env.now_fs();
 
   // Sequence at mid-frame of three frames, against the master
@@ -82,7 +97,7 @@ void chain_8(Env& env) {
     const double t0 = static_cast<double>(env.now_fs());
     const int64_t k = static_cast<int64_t>(std::floor((t0 - master.frame_zero_fs(0)) / frame_fs)) + 1;
     const double mid = master.frame_zero_fs(k) + 0.5 * frame_fs;
-    env.run_until([&] { return static_cast<double>(env.now_fs()) >= mid; }, static_cast<int64_t>(2 * frame_fs));
+    run_until([&] { return static_cast<double>(env.now_fs()) >= mid; }, static_cast<int64_t>(2 * frame_fs));
     const unsigned want = master_seq_at(master, *chain[0].link, static_cast<double>(env.now_fs()));
     for (unsigned i = 0; i < kMods; ++i) {
       const unsigned seq = (chain[i].status() >> 16) & 0xFF;
@@ -94,8 +109,8 @@ void chain_8(Env& env) {
     }
   }
   report.figure("chain8_seq_checks", seq_checked, "reads");
-  env.run_until([&] { return env.now_fs() >= from + static_cast<int64_t>(kMeasured * period); },
-                static_cast<int64_t>(2 * kMeasured * period));
+  run_until([&] { return env.now_fs() >= from + static_cast<int64_t>(kMeasured * period); },
+            static_cast<int64_t>(2 * kMeasured * period));
   const int64_t to = env.now_fs();
 
   // Valley of every global phase against g·T/32 from the master's zero
@@ -154,6 +169,22 @@ void chain_8(Env& env) {
   CHECK(gap_min >= t_master / kPhases - 2 * kValleyLimitPs * 1e3,
         "two valleys %.1f ps apart, T/32 is %.1f ps", gap_min / 1e3, t_master / kPhases / 1e3);
   CHECK(seq_bad == 0, "%u of %u sequence reads differ from the master", seq_bad, seq_checked);
+
+  // Calibrated hop delays against the links
+  std::vector<HopTruth> truths;
+  for (unsigned i = 0; i + 1 < kMods; ++i) {
+    const uint32_t hop = env.read(chain.dut(i), reg::kHopDelay) & 0xFFFFFF;
+    truths.push_back(hop_truth(chain.dut(i), chain.dut(i + 1), master, chain.hop_ns[i] * 1e6, hop, 0, 3,
+                               env.read(chain.dut(i), reg::kCalCtrl) >> 16));
+  }
+  report_hops("chain8", truths);
+  if (every) {
+    size_t windows = 0;
+    for (unsigned i = 0; i < kMods; ++i) windows += chain.dut(i).model->windows().size();
+    report.figure("chain8_window_outcomes", static_cast<double>(windows), "windows of the eight models");
+    report.figure("chain8_window_checks", checker.checks, "register comparisons");
+    CHECK(checker.checks >= windows, "%u register comparisons for %zu window outcomes", checker.checks, windows);
+  }
 }
 
 Register r1("chain_8", chain_8);
