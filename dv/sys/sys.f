@@ -15,6 +15,7 @@ tests_chain_more.cpp
 tests_power.cpp
 tests_cal.cpp
 tests_review.cpp
+tests_cover.cpp
 tests_chain4.cpp
 tests_chain8.cpp
 tests_range.cpp
