@@ -148,6 +148,36 @@ chain of modules. They are listed below with the targets they measure.
                        CORR_VALID clear until that run is done, done within 1,168
                        periods of the enable below, then the module below locks with
                        the model and stays under 1 ns peak over 30 frames
+   cal_responses       one module whose down line is answered by the test, RETRY = 0:
+                       a response with another tag and a CAL_REQ with the awaited tag
+                       are ignored, a response without SETTLED ends its exchange
+                       without a retry and the exchange is repeated after the next
+                       forwarded frame, every tag advances by one, dn_rx_en_o is high
+                       from L + 1 to the report of the ending response, HOP_DELAY
+                       equals section 12.4 from the harness timestamps, and a START
+                       written during a run is ignored while its LOG2 applies to the
+                       next run
+   cal_answer_busy     requests sent on the upstream line by the test after a SYNC
+                       frame flagged CAL_FOLLOWS: the first is answered 22 cycles
+                       after its report with the turnaround of section 12.5, a second
+                       one reported while that response is in progress is not
+                       answered, and a third one reported in the hold is answered. A
+                       module above that keeps to section 12.3 never sends the second
+   cal_end_sweep       two modules at 2 MHz, M = 9, without jitter, 72 runs of one
+                       exchange with the hop delay stepped by half a cycle, so that
+                       the end of a run meets the master-time conversion of the next
+                       forwarded frame: every HOP_DELAY, forwarded correction and
+                       residence checked as in cal_sweep
+   regs_meet           a W1C of EVENT.CAP from two cycles before to two cycles after
+                       a servo update that finds EVENT.CAP set, and a SEQJUMP_CNT clear
+                       around a sequence jump, each event's cycle taken from irq_o:
+                       in the event's cycle the frame is captured and EVENT.CAP stays
+                       set, and the counter reads 1. Earlier and later writes act in
+                       their order
+   window_late         GUARD of 640 cycles at 1 MHz breaks the window rule of section
+                       16: the enable rises when the prediction is known, no sooner
+                       than the window start of the model and at least T + 16 cycles
+                       before the boundary, and every window ends with an update
    chain_4_m8,         master and four modules from cold, crystals alternating at
    chain_4_m16         ±100 ppm, 200 ps RMS jitter, seeds 1 to 3: whole chain locked
                        under 200 periods, lock against the model, every module under
@@ -261,10 +291,6 @@ The four-module chain misses its tracking target at one of three seeds, the
 eight-module chain its peak valley error, and the 2 MHz test at M = 221 its
 lock time (the README lists the figures). The planner's formal proof reaches
 its first plan only, and the rounding of the targets is proved for the phase
-counts 2 and 8 only (formal/README.rst). Eight cover points wait for a
-directed test and are excluded with that reason (hop calibration tag
-mismatch, start while busy, overlapping runs and an unsettled response, two
-meetings in the master-time conversion, a register write in the cycle of a
-capture or an event, a late window). The sign-off flow (placement and routing,
-equivalence of the routed netlist, gate-level simulation) runs outside CI
-with ``make pnr``, ``make equiv`` and ``make gate-sim``.
+counts 2 and 8 only (formal/README.rst). The sign-off flow (placement and
+routing, equivalence of the routed netlist, gate-level simulation) runs outside
+CI with ``make pnr``, ``make equiv`` and ``make gate-sim``.
