@@ -333,7 +333,7 @@ module vp_link_fv
   )) && (u_tx.ser_q.line == ((tx_phase < CHIP_CYCLES) ? tx_value : !tx_value)) &&
       (u_tx.ser_q.data == (load[LOAD_W-2:0] << ((tx_bit < crc_start) ? tx_bit : crc_start - 1))) &&
       (u_tx.ser_q.crc == tx_crc) && (u_tx.ser_q.launch == (tx_pos == '0)) &&
-      (u_tx.ser_q.launch_coarse == coarse_q - coarse_t'(tx_pos));
+      (launch_coarse == coarse_q - coarse_t'(tx_pos));
 
   assign gap_ok = !u_tx.ser_q.line && !u_tx.ser_q.launch && (tx_gap <= GAP_LAST) &&
       (after_reset || ((u_tx.ser_q.ftype == frame_type) && (tx_bit == bits - 1) &&

@@ -280,7 +280,10 @@ module vp_forwarder
 
   assign tx_send = (fwd_q.state == FWD_SEND) || req_send;
 
-  vp_link_tx u_dn_tx (
+  vp_link_tx #(
+      .TYPES      (4'b0011),
+      .LAUNCH_TIME(1'b1)
+  ) u_dn_tx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .test_en_i      (test_en_i),

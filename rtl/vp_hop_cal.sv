@@ -555,7 +555,10 @@ module vp_hop_cal
   assign tx_send   = (rsp_q.state == RSP_MUL) && rsp_mt_rsp_i.done;
   assign rx_hold_o = (rsp_q.state != RSP_IDLE) || (rsp_q.hold != '0);
 
-  vp_link_tx u_up_tx (
+  vp_link_tx #(
+      .TYPES      (4'b0100),
+      .LAUNCH_TIME(1'b0)
+  ) u_up_tx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .test_en_i      (test_en_i),
@@ -567,6 +570,11 @@ module vp_hop_cal
       .launch_o       (tx_launch),
       .launch_coarse_o(tx_launch_coarse)
   );
+
+  // The response transmitter keeps no launch time
+  logic unused_launch;
+
+  assign unused_launch = ^tx_launch_coarse;
 
   // Configuration of other units
   logic unused_inputs;
@@ -611,9 +619,15 @@ module vp_hop_cal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q <= '0;
-    end else if (operand_load) begin
-      turn_q <= turn_full;
+      turn_q      <= '0;
+      launch_time <= '0;
+    end else begin
+      if (operand_load) begin
+        turn_q <= turn_full;
+      end
+      if (tx_send) begin
+        launch_time <= {coarse_i + 1'b1, {FINE_W{1'b0}}};
+      end
     end
   end
 
@@ -622,7 +636,6 @@ module vp_hop_cal
   assign exch_open = req_q.state inside {CAL_ISSUE, CAL_LAUNCH, CAL_WAIT, CAL_RTT, CAL_TAKE};
   assign turn_fits = (turn_full[TIME_W-1:TURN_W] == '0);
   assign req_seen = up_done_i && up_result_i.crc_ok && (up_result_i.frame.ftype == FT_CAL_REQ);
-  assign launch_time = {tx_launch_coarse, {FINE_W{1'b0}}};
 `endif
 
   `VP_ASSERT_KNOWN(UpTxKnown_A, up_tx_o, clk_i, rst_ni)

@@ -6,7 +6,12 @@
 
 module vp_link_tx
   import vp_pkg::*;
-(
+#(
+    // Frame types sent, one bit per type code
+    parameter logic [3:0] TYPES       = 4'b0111,
+    // Launch time of each frame kept for the client
+    parameter bit         LAUNCH_TIME = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic test_en_i,
@@ -29,9 +34,13 @@ module vp_link_tx
   // Constants
   // ===========================================================================
 
+  localparam int unsigned MAX_BITS = TYPES[FT_SYNC] ? SYNC_BITS :
+      TYPES[FT_CAL_RESP] ? CAL_RESP_BITS : CAL_REQ_BITS;
+  localparam int unsigned FULL_W = SYNC_BITS - CRC_W;
+
   localparam int unsigned PHASE_W = $clog2(BIT_CYCLES);
-  localparam int unsigned BIT_W = $clog2(SYNC_BITS);
-  localparam int unsigned DATA_W = SYNC_BITS - CRC_W;
+  localparam int unsigned BIT_W = $clog2(MAX_BITS);
+  localparam int unsigned DATA_W = MAX_BITS - CRC_W;
   localparam int unsigned HDR_W = $bits(frame_type_e) + 2 + SEQ_W;
   localparam int unsigned GAP_CYCLES = MIN_GAP_BITS * BIT_CYCLES;
   localparam int unsigned GAP_W = $clog2(GAP_CYCLES);
@@ -49,6 +58,14 @@ module vp_link_tx
 
   // The line rises again no earlier than the minimum gap after the last chip
   localparam logic [GAP_W-1:0] GAP_LAST = GAP_W'(GAP_CYCLES - 2);
+
+  // The frame type resets to FT_SYNC, so a code bit that no sent type sets
+  // stays constant and synthesis keeps no flop for it
+  localparam logic [1:0] TYPE_VARIES = {
+    TYPES[FT_CAL_RESP] || TYPES[FT_RSVD], TYPES[FT_CAL_REQ] || TYPES[FT_RSVD]
+  };
+  localparam int unsigned TYPE_W = $bits(frame_type_e);
+  localparam int unsigned TYPE_FLOPS = int'(TYPE_VARIES[0]) + int'(TYPE_VARIES[1]);
 
   // ===========================================================================
   // Types
@@ -71,10 +88,12 @@ module vp_link_tx
     logic [GAP_W-1:0]   gap;
     logic               line;
     logic               launch;
-    coarse_t            launch_coarse;
   } tx_ser_t;
 
   localparam tx_ser_t SER_RESET = '{state: TX_GAP, ftype: FT_SYNC, crc: CRC_INIT, default: '0};
+
+  localparam int unsigned SER_W = $bits(tx_ser_t);
+  localparam int unsigned SER_FLOPS = SER_W - TYPE_W + TYPE_FLOPS + (LAUNCH_TIME ? COARSE_W : 0);
 
   // ===========================================================================
   // Signals
@@ -86,6 +105,7 @@ module vp_link_tx
   logic                 ser_clk;
 
   logic                 accept;
+  logic    [FULL_W-1:0] frame_bits;
   logic    [DATA_W-1:0] load_bits;
   logic    [ BIT_W-1:0] crc_first;
   logic    [ BIT_W-1:0] last_bit;
@@ -103,25 +123,34 @@ module vp_link_tx
   always_comb begin
     unique case (frame_i.ftype)
       FT_SYNC: begin
-        load_bits = {PREAMBLE, frame_i};
+        frame_bits = {PREAMBLE, frame_i};
       end
       FT_CAL_RESP: begin
-        load_bits = {
+        frame_bits = {
           PREAMBLE,
           frame_i.ftype,
           frame_i.corr_valid,
           1'b0,
           frame_i.seq,
           frame_i.corr,
-          {(DATA_W - PRE_BITS - HDR_W - CORR_W) {1'b0}}
+          {(FULL_W - PRE_BITS - HDR_W - CORR_W) {1'b0}}
         };
       end
       default: begin
-        load_bits = {
-          PREAMBLE, frame_i.ftype, 2'b00, frame_i.seq, {(DATA_W - PRE_BITS - HDR_W) {1'b0}}
+        frame_bits = {
+          PREAMBLE, frame_i.ftype, 2'b00, frame_i.seq, {(FULL_W - PRE_BITS - HDR_W) {1'b0}}
         };
       end
     endcase
+  end
+
+  // The longest frame sent sets the width of the shift register
+  assign load_bits = frame_bits[FULL_W-1-:DATA_W];
+
+  if (DATA_W < FULL_W) begin : g_short_frames
+    logic unused_tail;
+
+    assign unused_tail = ^frame_bits[FULL_W-DATA_W-1:0];
   end
 
   always_comb begin
@@ -161,16 +190,15 @@ module vp_link_tx
     unique case (ser_q.state)
       TX_IDLE: begin
         if (accept) begin
-          ser_d.state         = TX_SEND;
-          ser_d.phase         = '0;
-          ser_d.bit_index     = '0;
-          ser_d.bit_value     = load_bits[DATA_W-1];
-          ser_d.data          = load_bits[DATA_W-2:0];
-          ser_d.crc           = CRC_INIT;
-          ser_d.ftype         = frame_i.ftype;
-          ser_d.line          = load_bits[DATA_W-1];
-          ser_d.launch        = 1'b1;
-          ser_d.launch_coarse = coarse_i + 1'b1;
+          ser_d.state     = TX_SEND;
+          ser_d.phase     = '0;
+          ser_d.bit_index = '0;
+          ser_d.bit_value = load_bits[DATA_W-1];
+          ser_d.data      = load_bits[DATA_W-2:0];
+          ser_d.crc       = CRC_INIT;
+          ser_d.ftype     = frame_i.ftype;
+          ser_d.line      = load_bits[DATA_W-1];
+          ser_d.launch    = 1'b1;
         end
       end
 
@@ -227,7 +255,7 @@ module vp_link_tx
   assign ser_clk_en = (ser_q.state != TX_IDLE) || accept || ser_q.launch;
 
   vp_clock_gate #(
-      .FLOPS($bits(tx_ser_t))
+      .FLOPS(SER_FLOPS)
   ) u_ser_gate (
       .clk_i    (clk_i),
       .en_i     (ser_clk_en),
@@ -243,14 +271,33 @@ module vp_link_tx
     end
   end
 
+  // Launch time
+  if (LAUNCH_TIME) begin : g_launch_time
+    coarse_t launch_coarse_q;
+
+    always_ff @(posedge ser_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        launch_coarse_q <= '0;
+      end else if (accept) begin
+        launch_coarse_q <= coarse_i + 1'b1;
+      end
+    end
+
+    assign launch_coarse_o = launch_coarse_q;
+  end else begin : g_no_launch_time
+    logic unused_coarse;
+
+    assign unused_coarse   = ^coarse_i;
+    assign launch_coarse_o = '0;
+  end
+
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  assign ready_o         = (ser_q.state == TX_IDLE);
-  assign line_o          = ser_q.line;
-  assign launch_o        = ser_q.launch;
-  assign launch_coarse_o = ser_q.launch_coarse;
+  assign ready_o  = (ser_q.state == TX_IDLE);
+  assign line_o   = ser_q.line;
+  assign launch_o = ser_q.launch;
 
   // ===========================================================================
   // Assertions
@@ -266,7 +313,8 @@ module vp_link_tx
   `VP_ASSERT_KNOWN(LineKnown_A, line_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(LaunchKnown_A, launch_o, clk_i, rst_ni)
   `VP_ASSERT(SendKnown_A, accept |-> !$isunknown(frame_i), clk_i, rst_ni)
-  `VP_ASSERT(SendType_A, accept |-> frame_i.ftype != FT_RSVD, clk_i, rst_ni)
+  `VP_ASSERT(SendType_A, accept |-> TYPES[frame_i.ftype] && (frame_i.ftype != FT_RSVD), clk_i,
+             rst_ni)
   `VP_ASSERT(LaunchPulse_A, launch_o |=> !launch_o, clk_i, rst_ni)
   `VP_ASSERT(LaunchRises_A, launch_o |-> line_o && !$past(line_o), clk_i, rst_ni)
   `VP_ASSERT(LaunchFollowsSend_A, accept |=> launch_o, clk_i, rst_ni)
