@@ -744,12 +744,37 @@ module vp_mod_edges
     end
   end
 
+  // An off-edge 2^30 fine steps or more from the current time, either way,
+  // is stale. Its flag lapses long before the modular compare could wrap,
+  // which a phase left inactive for over 2^31 fine steps would otherwise reach.
+  time_t           check_now;
+  logic  [NPH-1:0] check_high_stale;
+  logic  [NPH-1:0] check_low_stale;
+
+  assign check_now = {coarse_i, FINE_W'(0)};
+
+  for (genvar i = 0; i < NPH; i++) begin : g_check_age
+    time_t high_age;
+    time_t low_age;
+
+    assign high_age = check_now - check_high_off_q[i];
+    assign low_age = check_now - check_low_off_q[i];
+    assign check_high_stale[i] = high_age[TIME_W-1] != high_age[TIME_W-2];
+    assign check_low_stale[i] = low_age[TIME_W-1] != low_age[TIME_W-2];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_high_off_ok_q <= '0;
       check_low_off_ok_q  <= '0;
     end else begin
       for (int i = 0; i < NPH; i++) begin
+        if (check_high_stale[i]) begin
+          check_high_off_ok_q[i] <= 1'b0;
+        end
+        if (check_low_stale[i]) begin
+          check_low_off_ok_q[i] <= 1'b0;
+        end
         if (h_keep && g_phase_q[i]) begin
           for (int k = 0; k < HIGH_EDGES; k++) begin
             if ((k < int'(g_high_count_q)) && !h_high[k].level) begin

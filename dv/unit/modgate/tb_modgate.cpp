@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "Vvp_modgate_tb.h"
+#include "Vvp_modgate_tb__Syms.h"
 #include "modgate_model.h"
 #include "verilated.h"
 
@@ -198,7 +199,7 @@ static Config base_config(int64_t coarse) {
   return c;
 }
 
-static std::vector<Plan> build(Scenario &s, int nph) {
+static std::vector<Plan> build(Scenario &s, int nph, long &stale_cycle) {
   const int64_t cs = s.coarse();
   std::vector<Plan> plans;
   auto all = s.all_active();
@@ -428,6 +429,8 @@ static std::vector<Plan> build(Scenario &s, int nph) {
       for (int i = 0; i < nph; i += 2) s.timeline().active[k][i] = false;
     for (long k = k_stop + 5; k < k_stop + 9; ++k)
       for (int i = 1; i < nph; i += 2) s.timeline().active[k][i] = false;
+    // Every phase is idle here, so the checker's last off-edges are aged
+    stale_cycle = s.cycle_in(k_stop + 6, 0, 0.5);
   }
 
   // 0 % with s_V low leaves f_prev alone, seen when 100 % follows a period jump with long
@@ -548,6 +551,36 @@ static std::vector<Plan> build(Scenario &s, int nph) {
 // Bench
 // =============================================================================
 
+template <typename T>
+static void set_phase_word(T &words, int phase, uint32_t value) {
+  words[phase] = value;
+}
+
+static void set_phase_word(uint32_t &word, int, uint32_t value) { word = value; }
+
+template <typename T>
+static uint32_t phase_word(const T &words, int phase) {
+  return words[phase];
+}
+
+static uint32_t phase_word(uint32_t word, int) { return word; }
+
+// Moves the dead-time checker's last off-edge of every leg 2^31 + 2^20 fine
+// steps into the past, as a phase idle for about 140 ms at FINE_W = 5 would
+// leave it. A checker that compares the wrapped times flags the next on-edge.
+static bool age_dead_time_check(Vvp_modgate_tb *top, int nph, uint32_t now) {
+  auto &check = top->rootp->vlSymsp->TOP__vp_modgate_tb__u_modulator__u_edges;
+  const uint32_t stale = now - 0x80000000u - 0x100000u;
+  bool written = true;
+  for (int i = 0; i < nph; ++i) {
+    set_phase_word(check.check_high_off_q, i, stale);
+    set_phase_word(check.check_low_off_q, i, stale);
+    written = written && phase_word(check.check_high_off_q, i) == stale &&
+              phase_word(check.check_low_off_q, i) == stale;
+  }
+  return written;
+}
+
 struct Seen {
   std::vector<Edge> leg[2];
 };
@@ -585,7 +618,8 @@ int main(int argc, char **argv) {
   };
 
   Scenario sc(fine_w, nph, rng);
-  std::vector<Plan> plans = build(sc, nph);
+  long stale_cycle = -1;
+  std::vector<Plan> plans = build(sc, nph, stale_cycle);
   Timeline &tl = sc.timeline();
   std::vector<PhaseExpect> want = modgate_model::expect(tl);
 
@@ -629,6 +663,9 @@ int main(int argc, char **argv) {
   for (int i = 0; i < nph; ++i) forced[i] = want[i].forced;
 
   for (long n = 0; n < tl.cycles; ++n) {
+    if (n == stale_cycle && !age_dead_time_check(top.get(), nph, dut_time(n * cs)))
+      fail("stop_and_restart", "dead-time checker state not written");
+
     // Inputs of cycle n
     top->coarse_i = (coarse0 + static_cast<uint32_t>(n)) & coarse_mask;
     top->test_en_i = 0;
