@@ -100,6 +100,11 @@ module vp_planner
   logic ev_late_q, ev_late_d;
   logic ev_drop_q, ev_drop_d;
 
+  // Synthesis keeps two declared bits fewer: the reserved bit of the
+  // report's command is never read, and the first phase's global index is the
+  // 5-bit base, so its top bit is 0
+  localparam int unsigned UNKEPT_FLOPS = $bits(rpt_q.cmd.rsvd) + 1;
+
   localparam int unsigned GATED_FLOPS = $bits(
       {
         period_q,
@@ -133,7 +138,7 @@ module vp_planner
         ev_late_q,
         ev_drop_q
       }
-  );
+  ) - UNKEPT_FLOPS;
 
   // Work arrives as a record, a frame report or a boundary. The target unit
   // clocks its own stages, so the plan needs the clock only at commit.

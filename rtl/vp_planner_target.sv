@@ -121,6 +121,15 @@ module vp_planner_target
   logic [D_BASE_W-1:0] delay_base_q, delay_base_d;
   logic [WAIT_W-1:0] delay_q, delay_d;
 
+  // Declared bits that synthesis does not keep: the pad bits of the digit
+  // register above the period, the product bits below the quotient, the top
+  // bit of the reciprocal difference (the spread product reads 30), the low
+  // bit of every step_down_q and of diff_up_q (equal to the low bit of
+  // step_up_q and diff_down_q, so merged), and acc_cin_q, which is always 0
+  // because a digit's low bits never carry out of the carry-save sum
+  localparam int unsigned UNKEPT_FLOPS = (T_PAD_W - PERIOD_INT_W) + BASE_SHIFT +
+      (RECIP_W - SPREAD_W) + NPH + 1 + 1;
+
   localparam int unsigned GATED_FLOPS = $bits(
       {
         stage_q,
@@ -148,7 +157,7 @@ module vp_planner_target
         delay_base_q,
         delay_q
       }
-  );
+  ) - UNKEPT_FLOPS;
 
   // Busy from start until done
   assign gate_en = start_i | (|stage_q);
