@@ -487,10 +487,32 @@ leaves I and y unchanged, and so does a miss in ACQUIRE after the step. The
 phase error e_full is published in PHASE_ERR at every update and at every
 step.
 
-An update takes at most SERVO_MAX_CYCLES = 64 cycles from the window decision
-to the staged period word, against more than 1,000 cycles between frames
-whenever the rule on M of section 16 holds. The time base takes the staged word at its next reference
-commit point (section 7.2), so a word staged after a commit point is applied
+The window decides an accepted frame in cycle D = R + 3, where R is the cycle
+in which the receiver reports the frame (section 4.3). A miss is decided in
+the cycle after its hold ends. That is D = R + 3 when the hold ends with the
+report of a rejected frame, and D = C + RX_HOLD + 1 when no leading edge was
+seen, where C is the cycle that holds pred + W_eff. These values apply
+whenever the previous window's job is done, which the rule on M·T of section
+16 ensures. The servo takes the job in cycle D + 1 and writes the staged
+period word at the clock edge that ends the cycle given in the table below. A
+reference commit point at that edge or before it takes the previous word, and
+a later one takes the new word (section 7.2). A hold is the job of a window
+without update, of a miss and of the frame that only sets A.
+
+.. table:: Staged period word
+
+   ==============================  =============================
+   Job                             Word written at the end of
+   ==============================  =============================
+   Acquire update, frequency step  cycle D + 18
+   Track update                    cycle D + 17
+   Hold, P = P_NOM + I             cycle D + 4
+   Phase step, re-step             never, the word is unchanged
+   ==============================  =============================
+
+Every job ends within SERVO_MAX_CYCLES = 64 cycles of the decision, against at
+least 2,048 cycles between frames. The time base takes the staged word at its
+next reference commit point, so a word staged after a commit point is applied
 at the following valley and never in the middle of a period.
 
 6.2 Loop model
