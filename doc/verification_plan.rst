@@ -25,8 +25,9 @@ specification.
 Every test is self-checking, runs on fixed seeds with assertions enabled and
 from a random initial state, and ends on a cycle watchdog. A few system tests
 also run on a build with the formal property modules bound into their units
-(``formal/sim_bind.f``), which checks the properties as concurrent assertions
-and changes the random initial values of the flops that are not reset.
+(``formal/sim_bind.f``), which checks the properties and the planner's input
+contract as concurrent assertions and changes the random initial values of
+the flops that are not reset.
 Coverage fails when a cover point is neither hit nor excluded with its
 reason. ``make test`` runs
 them all at the shipped build. CI also runs the unit tests at NPH = 1 with
@@ -62,7 +63,9 @@ The unit testbenches and what each covers are listed below.
                 period sweeps against the model, the invariants on every cycle,
                 R1, R2, R3 and S2 as directed cases, 0 % and 100 % and duties just
                 inside each clamp, dead time longer than the pulse, forced off in
-                mid-pulse
+                mid-pulse, a restart after the dead-time checker's last off-edges
+                are set 2^31 + 2^20 fine steps back (an idle phase of about
+                140 ms at FINE_W = 5)
    timebase     records of the reference carrier against Z(k + 1) = Z(k) + P(k)
                 from Z(0) = 0 with a boundary every M periods, phase steps of both
                 signs whose value is valid in the step cycle only, and negative
