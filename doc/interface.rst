@@ -497,18 +497,19 @@ whenever the previous window's job is done, which the rule on M·T of section
 period word at the clock edge that ends the cycle given in the table below. A
 reference commit point at that edge or before it takes the previous word, and
 a later one takes the new word (section 7.2). A hold is the job of a window
-without update, of a miss and of the frame that only sets A.
+without update, of a miss and of the frame that only sets A. The hand-over
+updates of section 5.3 are updates in TRACK.
 
 .. table:: Staged period word
 
-   ==============================  =============================
-   Job                             Word written at the end of
-   ==============================  =============================
-   Acquire update, frequency step  cycle D + 18
-   Track update                    cycle D + 17
-   Hold, P = P_NOM + I             cycle D + 4
-   Phase step, re-step             never, the word is unchanged
-   ==============================  =============================
+   =================================  ============================
+   Job                                Word written at the end of
+   =================================  ============================
+   Update in ACQUIRE, frequency step  cycle D + 18
+   Update in TRACK or HOLDOVER        cycle D + 17
+   Hold, P = P_NOM + I                cycle D + 4
+   Phase step, re-step                never, the word is unchanged
+   =================================  ============================
 
 Every job ends within SERVO_MAX_CYCLES = 64 cycles of the decision, against at
 least 2,048 cycles between frames. The time base takes the staged word at its
