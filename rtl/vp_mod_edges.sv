@@ -679,125 +679,23 @@ module vp_mod_edges
   `VP_COVER(c_start_low_off_triangle, e_valid_q && g_start_low_off && !e_q.saw, clk_i, rst_ni)
   `VP_COVER(c_start_low_off_full, e_valid_q && g_start_low_off && g_full, clk_i, rst_ni)
 
-  // Checker state for the dead times: last off-edge pushed per leg
-  time_t [NPH-1:0] check_high_off_q;
-  time_t [NPH-1:0] check_low_off_q;
-  logic  [NPH-1:0] check_high_off_ok_q;
-  logic  [NPH-1:0] check_low_off_ok_q;
-  logic            check_dead_time_ok;
-
-  // Every on-edge pushed is at least the programmed dead time after the
-  // latest off-edge of the complementary leg, pushed now or earlier
-  always_comb begin
-    time_t            high_off;
-    time_t            low_off;
-    logic             high_off_ok;
-    logic             low_off_ok;
-    logic  [DT_W-1:0] dt_h;
-    logic  [DT_W-1:0] dt_l;
-    high_off           = '0;
-    low_off            = '0;
-    high_off_ok        = 1'b0;
-    low_off_ok         = 1'b0;
-    dt_h               = '0;
-    dt_l               = '0;
-    check_dead_time_ok = 1'b1;
-    for (int i = 0; i < NPH; i++) begin
-      if (g_phase_q[i]) begin
-        high_off    = check_high_off_q[i];
-        low_off     = check_low_off_q[i];
-        high_off_ok = check_high_off_ok_q[i];
-        low_off_ok  = check_low_off_ok_q[i];
-        dt_h        = dt_h_i[i];
-        dt_l        = dt_l_i[i];
-      end
-    end
-    for (int k = 0; k < HIGH_EDGES; k++) begin
-      if ((k < int'(g_high_count_q)) && h_high[k].level) begin
-        for (int j = 0; j < LOW_EDGES; j++) begin
-          if ((j < int'(g_low_count_q)) && !h_low[j].level && time_le(
-                  h_low[j].t, h_high[k].t
-              )) begin
-            low_off    = h_low[j].t;
-            low_off_ok = 1'b1;
-          end
-        end
-        if (low_off_ok && !time_le(low_off + TIME_W'(dt_h), h_high[k].t)) begin
-          check_dead_time_ok = 1'b0;
-        end
-      end
-    end
-    for (int k = 0; k < LOW_EDGES; k++) begin
-      if ((k < int'(g_low_count_q)) && h_low[k].level) begin
-        for (int j = 0; j < HIGH_EDGES; j++) begin
-          if ((j < int'(g_high_count_q)) && !h_high[j].level && time_le(
-                  h_high[j].t, h_low[k].t
-              )) begin
-            high_off    = h_high[j].t;
-            high_off_ok = 1'b1;
-          end
-        end
-        if (high_off_ok && !time_le(high_off + TIME_W'(dt_l), h_low[k].t)) begin
-          check_dead_time_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  // An off-edge 2^30 fine steps or more from the current time, either way,
-  // is stale. Its flag lapses long before the modular compare could wrap,
-  // which a phase left inactive for over 2^31 fine steps would otherwise reach.
-  time_t           check_now;
-  logic  [NPH-1:0] check_high_stale;
-  logic  [NPH-1:0] check_low_stale;
-
-  assign check_now = {coarse_i, FINE_W'(0)};
-
-  for (genvar i = 0; i < NPH; i++) begin : g_check_age
-    time_t high_age;
-    time_t low_age;
-
-    assign high_age = check_now - check_high_off_q[i];
-    assign low_age = check_now - check_low_off_q[i];
-    assign check_high_stale[i] = high_age[TIME_W-1] != high_age[TIME_W-2];
-    assign check_low_stale[i] = low_age[TIME_W-1] != low_age[TIME_W-2];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_high_off_ok_q <= '0;
-      check_low_off_ok_q  <= '0;
-    end else begin
-      for (int i = 0; i < NPH; i++) begin
-        if (check_high_stale[i]) begin
-          check_high_off_ok_q[i] <= 1'b0;
-        end
-        if (check_low_stale[i]) begin
-          check_low_off_ok_q[i] <= 1'b0;
-        end
-        if (h_keep && g_phase_q[i]) begin
-          for (int k = 0; k < HIGH_EDGES; k++) begin
-            if ((k < int'(g_high_count_q)) && !h_high[k].level) begin
-              check_high_off_q[i]    <= h_high[k].t;
-              check_high_off_ok_q[i] <= 1'b1;
-            end
-          end
-          for (int k = 0; k < LOW_EDGES; k++) begin
-            if ((k < int'(g_low_count_q)) && !h_low[k].level) begin
-              check_low_off_q[i]    <= h_low[k].t;
-              check_low_off_ok_q[i] <= 1'b1;
-            end
-          end
-        end
-        if (kill_i[i]) begin
-          check_high_off_ok_q[i] <= 1'b0;
-          check_low_off_ok_q[i]  <= 1'b0;
-        end
-      end
-    end
-  end
-
-  `VP_ASSERT(a_dead_time, h_keep |-> check_dead_time_ok, clk_i, rst_ni)
+  vp_dead_time_check #(
+      .HIGH_EDGES(HIGH_EDGES),
+      .LOW_EDGES (LOW_EDGES)
+  ) u_dead_time (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .coarse_i    (coarse_i),
+      .push_i      (h_keep),
+      .phase_i     (g_phase_q),
+      .high_count_i(g_high_count_q),
+      .high_i      (h_high),
+      .low_count_i (g_low_count_q),
+      .low_i       (h_low),
+      .kill_i      (kill_i),
+      .dt_h_i      (dt_h_i),
+      .dt_l_i      (dt_l_i)
+  );
 `endif
 
   `VP_ASSERT(a_push_onehot, $onehot0(push_o), clk_i, rst_ni)

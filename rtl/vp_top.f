@@ -20,6 +20,7 @@ vp_servo.sv
 vp_planner_target.sv
 vp_planner.sv
 vp_carrier.sv
+vp_dead_time_check.sv
 vp_mod_edges.sv
 vp_modulator.sv
 vp_gate_out.sv

@@ -4,5 +4,6 @@
 
 `verilator_config
 
-public_flat_rw -module "vp_mod_edges" -var "check_high_off_q"
-public_flat_rw -module "vp_mod_edges" -var "check_low_off_q"
+public_flat_rw -module "vp_dead_time_check" -var "high_off_q"
+public_flat_rw -module "vp_dead_time_check" -var "low_off_q"
+no_inline -module "vp_dead_time_check"

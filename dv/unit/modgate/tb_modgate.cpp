@@ -569,14 +569,14 @@ static uint32_t phase_word(uint32_t word, int) { return word; }
 // steps into the past, as a phase idle for about 140 ms at FINE_W = 5 would
 // leave it. A checker that compares the wrapped times flags the next on-edge.
 static bool age_dead_time_check(Vvp_modgate_tb *top, int nph, uint32_t now) {
-  auto &check = top->rootp->vlSymsp->TOP__vp_modgate_tb__u_modulator__u_edges;
+  auto &check = top->rootp->vlSymsp->TOP__vp_modgate_tb__u_modulator__u_edges__u_dead_time;
   const uint32_t stale = now - 0x80000000u - 0x100000u;
   bool written = true;
   for (int i = 0; i < nph; ++i) {
-    set_phase_word(check.check_high_off_q, i, stale);
-    set_phase_word(check.check_low_off_q, i, stale);
-    written = written && phase_word(check.check_high_off_q, i) == stale &&
-              phase_word(check.check_low_off_q, i) == stale;
+    set_phase_word(check.high_off_q, i, stale);
+    set_phase_word(check.low_off_q, i, stale);
+    written = written && phase_word(check.high_off_q, i) == stale &&
+              phase_word(check.low_off_q, i) == stale;
   }
   return written;
 }
