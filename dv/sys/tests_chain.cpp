@@ -3,6 +3,7 @@
 // =============================================================================
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 
 #include "testbench.h"
 
@@ -33,16 +34,38 @@ void chain_2(Env& env) {
   b0.enable();
   b1.enable();
 
+  // With VP_CHECK_EVERY set, both modules' registers are compared with their
+  // models after each of their window outcomes from enable on
+  const bool every = std::getenv("VP_CHECK_EVERY") != nullptr;
+  WindowChecker checker(env, {&d0, &d1}, static_cast<int64_t>(3.5 * s0.period_cycles));
+  const int64_t frame_fs = static_cast<int64_t>(s0.m * b0.period_fs());
+  auto next_frame = [&](Bench& b, bool check) {
+    if (every) {
+      checker.run_fs(frame_fs);
+    } else {
+      b.run_frames(1, check);
+    }
+  };
+  auto wait_lock = [&](Bench& b, double limit_periods) {
+    if (!every) return b.wait_lock(limit_periods);
+    const int64_t start = env.now_fs();
+    while (static_cast<double>(env.now_fs() - start) < limit_periods * b.period_fs()) {
+      checker.run_fs(static_cast<int64_t>(200 * b.dut->cycle_fs()));
+      if (b.status() & 8) return static_cast<double>(env.now_fs() - start) / b.period_fs();
+    }
+    return -1.0;
+  };
+
   // Module 0 locks, then calibrates the hop below it
-  const double lock0 = b0.wait_lock(300);
+  const double lock0 = wait_lock(b0, 300);
   report.figure("chain_lock_periods_m0", lock0, "periods");
   CHECK(lock0 > 0, "module 0 does not lock");
   bool cal = false;
   for (unsigned f = 0; f < 40 && !cal; ++f) {
-    b1.run_frames(1);
+    next_frame(b1, true);
     cal = (b0.status() >> 6) & 1u;
   }
-  const uint32_t ev0 = env.read(d0, reg::kEvent);
+  const uint32_t ev0 = env.read(d0, reg::kEvent) | checker.events(0);
   const uint32_t hop = env.read(d0, reg::kHopDelay);
   const double want = hop_ns * 1e6 / (b0.master->cycle_fs() / 128.0);
   report.figure("chain_hop_delay_read", hop, "units of 2^-7 coarse step");
@@ -60,7 +83,7 @@ void chain_2(Env& env) {
   const int64_t cal_fs = env.now_fs();
   double lock1 = -1;
   for (unsigned f = 0; f < 40 && lock1 < 0; ++f) {
-    b1.run_frames(1);
+    next_frame(b1, true);
     if (b1.status() & 8) lock1 = static_cast<double>(env.now_fs() - cal_fs) / b0.period_fs();
   }
   report.figure("chain_lock_periods_m1", lock1, "periods after calibration");
@@ -69,11 +92,19 @@ void chain_2(Env& env) {
 
   // Both modules tracked frame by frame against their models
   for (unsigned f = 0; f < 120; ++f) {
+    if (every) {
+      checker.run_fs(frame_fs);
+      continue;
+    }
     b0.run_frames(1);
     b1.run_frames(1, f % 4 == 0);
   }
   const int64_t from = env.now_fs();
   for (unsigned f = 0; f < 60; ++f) {
+    if (every) {
+      checker.run_fs(frame_fs);
+      continue;
+    }
     b0.run_frames(1);
     b1.run_frames(1, f % 4 == 0);
   }
@@ -89,6 +120,13 @@ void chain_2(Env& env) {
   report.figure("chain_m1_zero_err_mean", mean1, "ps");
   CHECK(e1.size() > 500, "only %zu valleys of module 1 measured", e1.size());
   CHECK(peak(e1) < 1000, "module 1 carrier-zero error peak %.1f ps (limit 1000)", peak(e1));
+  report_hops("chain2", {hop_truth(d0, d1, *b0.master, hop_ns * 1e6, hop, 0, 3, env.read(d0, reg::kCalCtrl) >> 16)});
+  if (every) {
+    const size_t windows = d0.model->windows().size() + d1.model->windows().size();
+    report.figure("chain2_window_outcomes", static_cast<double>(windows), "windows of the two models");
+    report.figure("chain2_window_checks", checker.checks, "register comparisons");
+    CHECK(checker.checks >= windows, "%u register comparisons for %zu window outcomes", checker.checks, windows);
+  }
 }
 
 Register r1("chain_2", chain_2);

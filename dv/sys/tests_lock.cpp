@@ -113,6 +113,22 @@ void track_4000(Env& env) {
 // Tracking over the first 4,000 periods after lock
 // =============================================================================
 
+// Lock wait that, with VP_CHECK_EVERY set, also compares the registers with
+// the model after every window of the acquisition
+double wait_lock_checked(Env& env, Bench& b, double limit_periods) {
+  if (!std::getenv("VP_CHECK_EVERY")) return b.wait_lock(limit_periods);
+  WindowChecker checker(env, {b.dut}, static_cast<int64_t>(3.5 * b.sc.period_cycles));
+  const int64_t start = env.now_fs();
+  while (static_cast<double>(env.now_fs() - start) < limit_periods * b.period_fs()) {
+    checker.run_fs(static_cast<int64_t>(200 * b.dut->cycle_fs()));
+    if (b.status() & 8) {
+      report.figure("acquire_window_checks", checker.checks, "register comparisons");
+      return static_cast<double>(env.now_fs() - start) / b.period_fs();
+    }
+  }
+  return -1;
+}
+
 // The requirement counts from lock, so nothing is left to settle here. The
 // gates start at the first valley after lock, two periods at most.
 void track_from_lock(Env& env) {
@@ -122,7 +138,7 @@ void track_from_lock(Env& env) {
   Bench b(env, s);
   b.build();
   b.enable();
-  const double lock = b.wait_lock(300);
+  const double lock = wait_lock_checked(env, b, 300);
   CHECK(lock > 0, "no lock");
   if (lock < 0) return;
 
