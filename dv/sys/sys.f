@@ -19,6 +19,7 @@ tests_cover.cpp
 tests_chain4.cpp
 tests_chain8.cpp
 tests_range.cpp
+tests_soak.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp
