@@ -248,6 +248,97 @@ trips with the requester's y and of the turnarounds with the responder's y,
 each against the true frequency offset, and a residual. The mean and spread
 over the hops of a test are reported for the error and for the residual.
 
+3.1 Soak tests
+--------------
+
+soak_single runs one module on a master, and soak_chain2 a master and a chain
+of two modules. Each run draws its stream, settings and operations from its
+seed and is compared with the reference model throughout. The stream is
+placed frame by frame in the slots of the harness master, so its carrier
+period, M and frequency can change at any frame. It starts at a period of 360
+to 720 cycles and M of 6 to 16 with M·T at least 2,400 cycles, with a
+HOLDOVER_LIMIT of 2 to 6, random carrier modes, dead times and minimum pulse
+within the rule of section 16, and N of 1 to NPH·modules + 1. The period, the
+link delays and the position of a code fault are drawn so that every window
+decision stays clear of the reference commit points by the servo latency.
+
+After the first twelve frames an operation is drawn before three frames in
+five, and a quarter of the draws does nothing. The operations and their
+shares are listed below.
+
+.. table:: Soak operations
+
+   ===================  =====  ======================================================
+   Operation            Share  Drawn
+   ===================  =====  ======================================================
+   command              16 %   N of 1 to NPH·modules + 1, or 32, carried in the 1 to
+                               4 frames before S
+   frame fault          10 %   CRC error, code violation, truncation or a missing TDC
+                               report in one frame
+   frame loss           7 %    1 to HOLDOVER_LIMIT + 3 frames, so holdover or LOS
+   sequence jump        5 %    2 to 251
+   frequency step       8 %    master frequency within ±60 ppm of its crystal, at
+                               most 200 ppm from a module
+   settings             14 %   DEADTIME, MIN_PULSE and the carrier modes of a module
+   CAL_START            5 %    LOG2, RETRY and TIMEOUT at reset or drawn
+   GATE_EN cleared      4 %    for one to three periods
+   module reset         3 %    1 to 40 cycles at a random point, then programmed and
+                               enabled again
+   period and M         3 %    every module disabled, P_NOM, RECIP and FRAME written
+                               for a new period and M, then enabled again
+   ===================  =====  ======================================================
+
+In every cycle duty beats can start in bursts of one to six (one in 64 with a
+phase index of NPH or more, one in two at or near 0 % or 100 %), and an APB
+access is issued at random cycles: W1C of EVENT with random strobes, writes to
+the counters, to FAULT and to read-only registers, and reads and writes of
+addresses inside and outside the map. The checks are listed below.
+
+.. table:: Soak checks
+
+   =====================  ============================================================
+   Check                  When and against what
+   =====================  ============================================================
+   registers              every field the model predicts, 160 cycles after each window
+                          outcome of each module, and PERIOD_INT and PERIOD_FRAC 3.5
+                          periods later
+   gate edges             every edge and level against the model, every six frames and
+                          before a reset
+   overlap, dead time     no two complementary legs on together, and every gap at
+                          least the smallest dead time in force (one coarse step at
+                          least)
+   irq                    against the model's EVENT and EVENT_EN in every cycle, with
+                          32 cycles of slack, and against EVENT at every quiet point
+   tready                 a waiting beat is taken in every cycle after the first one
+                          out of reset (section 9)
+   pready, pslverr        every access ends within 16 cycles with two others queued,
+                          with pslverr only outside the map (section 13.1)
+   commands               a command whose sequence has been reached is not pending at
+                          two quiet points in a row (section 8.2)
+   lock                   every module locked within 200 periods of the end of a loss,
+                          a reset or an enable, also the module below a reset module
+   end state              after ten quiet frames: TRACK, LOCKED, the master's N, no
+                          pending command, ACTIVE and RUNNING as N and BASE give
+   watchdog               the run fails when it outlasts two of its longest frames per
+                          step
+   =====================  ============================================================
+
+soak_single runs 400 frames and soak_chain2 240, each followed by the quiet
+tail, which keeps a seed under five minutes at the shipped build. CI runs seeds
+1, 2 and 3. VP_SOAK_TRACE prints the operations and accesses, and
+VP_SOAK_QUIET runs the stream without them, which separates a failure of the
+operations from one of the stream.
+
+Some points are left out on purpose. CMD_APPLY, CAL_DONE and CAL_FAIL are not
+compared, because the model does not predict them. CAP and LOCK are not cleared
+by the random W1C within SERVO_MAX_CYCLES + 40 cycles of a decision, and the
+counters are written with a nonzero strobe only, until the model follows
+section 13.1 there. A module is enabled again between frames only, because the
+harness gives the model no partial frame when the enable rises inside a frame
+that the front end saw before a reset. Edges in the last 600 cycles before a
+reset are not compared. P_NOM changes only while the module is disabled, and
+neither PHASE_CFG.BASE nor the fault inputs are drawn.
+
 4 Targets
 =========
 
