@@ -253,7 +253,7 @@ Specification.
      - M·T of at least 2,048 cycles in a chain of two or more modules
        (sections 12.3 and 16)
      - sys/range_2m_m9 (single module at the smallest M), sys/chain_2m_m9
-       (two modules at M·T = 2,160 cycles)
+       and sys/chain_2_mt2048 (two modules at M·T = 2,160 and 2,048 cycles)
    * - C2
      - A request held behind a SYNC frame forwarded without CAL_FOLLOWS
        reaches a responder whose hold has ended, so the exchange times out

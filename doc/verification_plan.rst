@@ -134,9 +134,10 @@ chain of modules. They are listed below with the targets they measure.
                        turnaround (12.5) and forwarded correction (12.1) recomputed,
                        constant residence, no request while a SYNC frame is in
                        progress; also at NPH = 1, FINE_W = 4 and NPH = 8, FINE_W = 6
-   chain_2m_m9         master and two modules at 2 MHz, M = 9 (M·T = 2,160 cycles,
-                       the closest spacing section 16 allows in a chain), ±100 ppm,
-                       200 ps RMS jitter (design review C1): both first runs end,
+   chain_2m_m9,        master and two modules at 2 MHz with M = 9 (M·T = 2,160
+   chain_2_mt2048      cycles) and at 1.875 MHz with M = 8 (M·T = 2,048 cycles, the
+                       least that section 16 allows in a chain), ±100 ppm, 200 ps
+                       RMS jitter (design review C1): both first runs end,
                        the hop delay checked as in cal_sweep, CORR_VALID forwarded
                        only after the first done run, the whole chain locked under
                        200 periods and with the model, both modules under 250 ps RMS
@@ -355,13 +356,14 @@ below. The measured figures are in the README.
    * - tracking under 250 ps RMS and 1 ns peak over 4,000 periods on a
        four-hop chain
      - make test
-     - sys/track_from_lock and sys/track_4000 (one hop), sys/chain_2 and
-       sys/chain_2m_m9 (two hops), sys/chain_4_m8 and sys/chain_4_m16 (four
-       hops, three seeds)
+     - sys/track_from_lock and sys/track_4000 (one hop), sys/chain_2,
+       sys/chain_2m_m9 and sys/chain_2_mt2048 (two hops), sys/chain_4_m8 and
+       sys/chain_4_m16 (four hops, three seeds)
    * - lock from cold under 200 periods
      - make test
      - sys/lock_cold_m8, sys/lock_cold_m16, and the whole chain in
-       sys/chain_2m_m9, sys/chain_4_m8, sys/chain_4_m16 and sys/chain_8
+       sys/chain_2m_m9, sys/chain_2_mt2048, sys/chain_4_m8, sys/chain_4_m16
+       and sys/chain_8
    * - holdover error under 1 ns after 16 missed frames
      - make test
      - sys/holdover_16

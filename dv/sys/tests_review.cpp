@@ -174,27 +174,27 @@ bool wait_run_end(Env& env, Bench& b, double limit_periods, bool* failed) {
 }
 
 // =============================================================================
-// Two modules at 2 MHz, M = 9 (design review C1)
+// Two modules at the closest frame spacing (design review C1)
 // =============================================================================
 
-// M·T is 2,160 cycles, the closest frame spacing that section 16 allows in a
-// calibrating chain. The first run of module 1 calibrates the hop below it,
+// Section 16 asks for M·T of at least 2,048 cycles in a calibrating chain.
+// The master runs at -100 ppm, so no module counts fewer cycles per frame
+// than the master. The first run of module 1 calibrates the hop below it,
 // module 2 locks once the forwarded frames carry CORR_VALID, both are tracked
 // over 4,000 periods from their own lock, and then a run of 128 exchanges
 // (LOG2 = 7) is started on CAL_CTRL.START.
-void chain_2m_m9(Env& env) {
-  constexpr double kPeriodCycles = 240;
-  constexpr unsigned kM = 9;
+void chain_close(Env& env, double period_cycles, unsigned frame_m, double master_link_ns) {
   constexpr double kTrackPeriods = 4000;
   constexpr double kLockLimit = 200;
   const double hop_ns = 23.9;
 
   Scenario s0;
-  s0.period_cycles = kPeriodCycles;
-  s0.m = kM;
+  s0.period_cycles = period_cycles;
+  s0.m = frame_m;
   s0.master_ppm = -100;
   s0.dut_ppm = 100;
   s0.jitter_ps = 200;
+  s0.delay_ns = master_link_ns;
   Bench b0(env, s0);
   b0.create(3.1);
   Scenario s1 = s0;
@@ -210,7 +210,7 @@ void chain_2m_m9(Env& env) {
   // hop delay and its failed first run is not repeated.
   b0.start();
   b1.start();
-  for (Dut* d : {&d0, &d1}) program_period(env, *d, kPeriodCycles);
+  for (Dut* d : {&d0, &d1}) program_period(env, *d, period_cycles);
   env.write(d1, reg::kHopDefault, 1);
   const int64_t enabled = env.now_fs();
   b0.enable();
@@ -293,7 +293,7 @@ void chain_2m_m9(Env& env) {
   const int64_t long_from = env.now_fs();
   env.write(d0, reg::kCalCtrl, (env.read(d0, reg::kCalCtrl) & ~0xEu) | (7u << 1) | 1u);
   bool failed = false;
-  const bool done = wait_run_end(env, b0, 3.0 * 128 * kM, &failed);
+  const bool done = wait_run_end(env, b0, 3.0 * 128 * frame_m, &failed);
   report.figure("c1_long_run_periods", static_cast<double>(env.now_fs() - long_from) / period, "periods");
   CHECK(done && !failed, "run of 128 exchanges: CAL_DONE %d, CAL_FAIL %d", done, failed);
   const HopCheck h = check_hop(env, d0, d1, hop_ns * 1e6, master, long_from, 7, hop_before);
@@ -307,7 +307,7 @@ void chain_2m_m9(Env& env) {
   report.figure("c1_forwarded", fwd.sent.size(), "frames");
   report.figure("c1_launch_latency_min", fwd.latency_min, "cycles from the leading edge");
   report.figure("c1_launch_latency_max", fwd.latency_max, "cycles from the leading edge");
-  CHECK(fwd.received > 4000 / kM && fwd.missing == 0, "%u of %u SYNC frames taken by module 1 not forwarded",
+  CHECK(fwd.received > 4000 / frame_m && fwd.missing == 0, "%u of %u SYNC frames taken by module 1 not forwarded",
         fwd.missing, fwd.received);
   CHECK(fwd.late == 0, "%u forwarded frames launched outside %lld to %lld cycles after their leading edge", fwd.late,
         static_cast<long long>(kLaunchMin), static_cast<long long>(kLaunchMax));
@@ -471,7 +471,15 @@ void cal_below_late(Env& env) {
   CHECK((st1 & 7) == kTrack && (st1 & 8), "module 2 in state %u at the end", st1 & 7);
 }
 
+// M·T of 2,160 cycles at 2 MHz, M = 9, and of exactly 2,048 cycles at
+// 1.875 MHz, M = 8. At M·T = 2,048 the master link is 130 cycles long, so that
+// no reference commit point falls in the servo latency after a report of
+// module 1 or module 2, where the model cannot tell which period word applies.
+void chain_2m_m9(Env& env) { chain_close(env, 240, 9, 13.7); }
+void chain_2_mt2048(Env& env) { chain_close(env, 256, 8, 130 * kNominalCycleFs / 1e6); }
+
 Register r1("chain_2m_m9", chain_2m_m9);
+Register r3("chain_2_mt2048", chain_2_mt2048);
 Register r2("cal_below_late", cal_below_late);
 
 }  // namespace
