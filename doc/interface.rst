@@ -384,7 +384,9 @@ next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED is set by this
 frequency step, and calibration of the hop below starts with it (section
 12.3). The frame accepted in the first window after a frequency step takes a
 re-step, which removes the drift that the old period word still adds before
-the new one applies, d·D/(2M) in the model of section 6.2.
+the new one applies, d·D/(2M) in the model of section 6.2. When that window
+misses, the re-step is dropped and the next accepted frame follows the rules
+below.
 
 Every later accepted frame in ACQUIRE drives the loop with the acquire gains,
 whether CORR_VALID is set or not, because a correction that lacks a hop delay
@@ -621,6 +623,14 @@ valleys is a frame boundary (M = FRAME.M, 0 meaning 256), which advances the
 in holdover. The period index counts 0 .. M − 1 and is 0 in the period that
 starts at a boundary. After reset and in OFF the reference carrier runs at
 P_NOM from Z(0) = 0 with sequence 0.
+
+The period index of valley Z(k+1) is formed after the reference commit point
+of Z(k) (section 7.2), from the FRAME value in the second cycle after that
+commit point. It is the index of Z(k) plus one, or 0 when that sum is M or
+more. A FRAME write therefore applies from the next commit point, and when the
+index has already reached the new M, the next valley is a frame boundary. In
+OFF the staged period word is P_NOM (section 6.1), so a P_NOM write in OFF
+applies from the first reference commit point after it.
 
 7.2 Commit points
 -----------------
