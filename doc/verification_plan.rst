@@ -238,16 +238,34 @@ window outcome. In the chain tests a module is compared 160 cycles after each
 of its own window outcomes, steps and state changes, and again 3.5 periods
 later, when the staged period word is in force, so that no module's window is
 skipped while another module is read. chain_4_m16_every does this from enable
-to the end. chain_4_m8, chain_4_m16 and chain_8 do the same when the
-environment variable VP_CHECK_EVERY is set, and otherwise compare every 16th
-frame of each module from the last lock (chain_4) or not at all (chain_8).
+to the end. chain_2, chain_4_m8, chain_4_m16 and chain_8 do the same when the
+environment variable VP_CHECK_EVERY is set, and otherwise compare fewer
+windows (every 16th frame of each module from the last lock in chain_4, none
+in chain_8). With the variable set, track_from_lock also compares the
+registers after every window of its acquisition.
 
-chain_4_m8, chain_4_m16 and chain_8 also report every calibrated hop against
-the link delay of the harness. The error of HOP_DELAY is split into the mean
-jitter of the request and response edges used, the conversion of the round
-trips with the requester's y and of the turnarounds with the responder's y,
-each against the true frequency offset, and a residual. The mean and spread
-over the hops of a test are reported for the error and for the residual.
+The model stages each period word at the cycle that section 6.1 gives from
+the window decision. The specification does not fix the cycle in which the
+receiver reports a frame, so the model takes it as two cycles early to 16
+cycles late against the frame's length from its leading edge, and a hand-over
+update as either an acquire or a track update. PERIOD_INT and PERIOD_FRAC are
+not compared while a word is in that span, and a reference commit point
+inside it fails the test, because the model cannot tell which period the
+carrier then runs.
+
+chain_2, chain_4_m8, chain_4_m16 and chain_8 also report every calibrated hop
+against the link delay of the harness. The error of HOP_DELAY is split into
+the mean jitter of the request and response edges used, the conversion of the
+round trips with the requester's y and of the turnarounds with the
+responder's y, each against the true frequency offset, and a residual. The
+mean and spread over the hops of a test are reported for the error and for
+the residual.
+Over the 25 hops of chain_4_m8 and chain_4_m16 at seeds 1 to 3 and chain_8
+(``VP_CHECK_EVERY=1 make sys-run SYS_TESTS=chain_4_m16 SEED=1`` and so on)
+the error averages +27.8 ps with a spread of 41 ps, and the edge jitter of
+the exchanges used accounts for +26.4 ps of it. Every calibration edge on the
+lines is used, so the jitter is not selected. The residual averages +2.3 ps
+with a spread of 7.5 ps, within one correction unit (16.3 ps).
 
 3.1 Soak tests
 --------------

@@ -473,7 +473,7 @@ void BlockModel::advance(int64_t cycle) {
         report(p, at);
         break;
       }
-      case 1: outcome_miss(at); break;
+      case 1: outcome_miss(at, true); break;
       case 2: maybe_start_window(at); break;
       case 3: commit_ref(next_commit_, at); break;
       case 4: commit_phase(which, phases_[which].next_k, best); break;
@@ -500,6 +500,15 @@ void BlockModel::advance(int64_t cycle) {
 // =============================================================================
 
 void BlockModel::stage(int64_t lo, int64_t hi, uint64_t period) { pending_stage_.push_back({lo, hi, period}); }
+
+// The receiver's report R lies within [report - 2, report + kReportSlack] of the
+// model's report. A commit point after the edge that ends cycle D + word takes
+// the new word, with D = R + 3.
+void BlockModel::stage_after_report(int64_t report, int64_t word_early, int64_t word_late, uint64_t period) {
+  const int64_t d_early = report - 2 + kDecideAfterReport;
+  const int64_t d_late = report + kReportSlack + kDecideAfterReport;
+  stage(d_early + word_early + 1, d_late + word_late + 1, period);
+}
 
 void BlockModel::commit_ref(int64_t k, int64_t cycle) {
   // Staged period word
@@ -813,7 +822,7 @@ void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
     servo_update(servo_, static_cast<int32_t>(saturate(drift, 18)), Gain{}, ki, p_nom, regs_.at(reg::kIMax), recip,
                  period_w_);
     y_log_.push_back({p.report - 2, servo_.freq_est});
-    stage(p.report - 1, p.report + kReportSlack + kServoMax, servo_.period);
+    stage_after_report(p.report, kWordAcquire, kWordAcquire, servo_.period);
   }
   char text[160];
   std::snprintf(text, sizeof(text), "%s at cycle %lld: e_full %d, seq %u, A %lld, Zf %lld, ts %u, corr %u",
@@ -873,7 +882,7 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
       // The first window after the phase step only sets A; P holds at P_NOM + I
       a_set_ = true;
       const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
-      stage(cycle + 1, cycle + kServoMax, held_period(servo_.integ, p_nom, period_w_));
+      stage_after_report(p.report, kWordHold, kWordHold, held_period(servo_.integ, p_nom, period_w_));
       lock_count_ = 0;
       misses_ = 0;
       end_window(cycle, f.corr_valid ? 0 : 1);
@@ -958,7 +967,12 @@ void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p,
   servo_update(servo_, r.e, kp, ki, p_nom, regs_.at(reg::kIMax), recip, period_w_);
   y_log_.push_back({cycle_lo, servo_.freq_est});
   e_last_ = r.e_full;
-  stage(cycle_lo + 1, cycle_hi + kServoMax, servo_.period);
+
+  // Section 6.1 gives D + 18 for an acquire update and D + 17 for a track
+  // update, and does not say which a hand-over update is, so both are allowed
+  const bool handover = state_ != kAcquire && !track;
+  stage_after_report(p.report, track || handover ? kWordTrack : kWordAcquire, track ? kWordTrack : kWordAcquire,
+                     servo_.period);
   phase_err_ = r.e_full;
 
   Capture c;
@@ -976,9 +990,17 @@ void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p,
   }
 }
 
-void BlockModel::no_update(int64_t cycle) {
+// A hold decided at the end of a window's hold, with no leading edge, has an
+// exact decision cycle. Every other hold is decided from a report.
+void BlockModel::no_update(int64_t cycle, bool at_hold_end) {
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
-  stage(cycle + 1, cycle + kServoMax, held_period(servo_.integ, p_nom, period_w_));
+  const uint64_t held = held_period(servo_.integ, p_nom, period_w_);
+  if (at_hold_end) {
+    const int64_t word = cycle + kDecideAfterHold + kWordHold + 1;
+    stage(word, word, held);
+  } else {
+    stage_after_report(cycle, kWordHold, kWordHold, held);
+  }
   if (state_ == kTrack) {
     state_ = kHoldover;
     raise(kEvHoldover, cycle);
@@ -987,7 +1009,7 @@ void BlockModel::no_update(int64_t cycle) {
   if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) enter_los(cycle);
 }
 
-void BlockModel::outcome_miss(int64_t cycle) {
+void BlockModel::outcome_miss(int64_t cycle, bool at_hold_end) {
   raise(kEvMiss, cycle);
   count(0);
   w_eff_ = std::min<int64_t>(w_eff_ + regs_.at(reg::kWinGrow), (1 << 20) - 1);
@@ -996,7 +1018,13 @@ void BlockModel::outcome_miss(int64_t cycle) {
     // A miss in ACQUIRE also drops the proportional term, as in TRACK; the
     // specification names only TRACK, HOLDOVER and LOS for this
     const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
-    stage(cycle + 1, cycle + kServoMax, held_period(servo_.integ, p_nom, period_w_));
+    const uint64_t held = held_period(servo_.integ, p_nom, period_w_);
+    if (at_hold_end) {
+      const int64_t word = cycle + kDecideAfterHold + kWordHold + 1;
+      stage(word, word, held);
+    } else {
+      stage_after_report(cycle, kWordHold, kWordHold, held);
+    }
     lock_count_ = 0;
     ++misses_;
     if (stepped_ && !freq_stepped_) {
@@ -1006,7 +1034,7 @@ void BlockModel::outcome_miss(int64_t cycle) {
     if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) enter_los(cycle);
     return;
   }
-  no_update(cycle);
+  no_update(cycle, at_hold_end);
 }
 
 bool BlockModel::window_waits() const {

@@ -25,6 +25,13 @@ constexpr int64_t kCommitLead = 32;
 constexpr int64_t kRxHold = 8;
 constexpr int64_t kServoMax = 64;
 constexpr int64_t kReportSlack = 16;
+
+// Window decision D and the cycle whose ending edge writes the staged period word
+constexpr int64_t kDecideAfterReport = 3;  // D = R + 3
+constexpr int64_t kDecideAfterHold = 1;    // D = C + RX_HOLD + 1 without a leading edge
+constexpr int64_t kWordAcquire = 18;       // acquire update and frequency step, D + 18
+constexpr int64_t kWordTrack = 17;
+constexpr int64_t kWordHold = 4;
 constexpr int64_t kFaultOff = 6;
 constexpr int64_t kLosOff = 4;
 
@@ -238,6 +245,7 @@ class BlockModel {
   void commit_ref(int64_t k, int64_t cycle);
   void occur_valley(int64_t k, int64_t cycle);
   void stage(int64_t lo, int64_t hi, uint64_t period);
+  void stage_after_report(int64_t report, int64_t word_early, int64_t word_late, uint64_t period);
   void apply_step(int64_t cycle, int64_t boundary_k, int32_t e_full, unsigned seq);
   void renumber(int64_t from_k, unsigned seq_at_boundary);
 
@@ -249,10 +257,10 @@ class BlockModel {
   void shift_phase(int64_t cycle, int32_t e_full);
   unsigned gain_norm(const Pending& p);
   void accept(Pending& p, int64_t cycle);
-  void outcome_miss(int64_t cycle);
+  void outcome_miss(int64_t cycle, bool at_hold_end = false);
   void end_window(int64_t cycle, int outcome);
   bool window_waits() const;
-  void no_update(int64_t cycle);
+  void no_update(int64_t cycle, bool at_hold_end = false);
   void enter_los(int64_t cycle);
   void enter_off(int64_t cycle);
   void raise(unsigned ev, int64_t cycle);

@@ -830,6 +830,24 @@ HopTruth hop_truth(const Dut& up, const Dut& dn, const Master& master, double de
       break;
     }
   }
+
+  // Every calibration leading edge on both lines, used or not
+  double line = 0;
+  for (const LinkFrame& lf : down.frames) {
+    if (!lf.launched || !lf.complete || lf.lead_fs < from_fs || lf.launch_epoch != up.epoch()) continue;
+    const Decoded q = decode_chips(*lf.chips, true, false);
+    if (q.cls != kRxOk || q.frame.type != kCalReq) continue;
+    line += static_cast<double>(lf.lead_fs) - launch_fs(up, lf.launch_fine) - delay_fs;
+    ++h.line_edges;
+  }
+  for (const LinkFrame& lf : back.frames) {
+    if (!lf.launched || !lf.complete || lf.lead_fs < from_fs || lf.launch_epoch != dn.epoch()) continue;
+    const Decoded r = decode_chips(*lf.chips, true, false);
+    if (r.cls != kRxOk || r.frame.type != kCalResp) continue;
+    line += static_cast<double>(lf.lead_fs) - launch_fs(dn, lf.launch_fine) - delay_fs;
+    ++h.line_edges;
+  }
+  if (h.line_edges) h.line_jitter_ps = line / h.line_edges / 1e3;
   if (h.exchanges == 0) return h;
   const double y_req = y_at(up, (last_t4 >> fw) + kCalRespBits * kBitCycles);
   const double dy_req = y_req - true_offset(up, master);
@@ -849,9 +867,9 @@ void report_hops(const char* prefix, const std::vector<HopTruth>& hops) {
   for (size_t i = 0; i < hops.size(); ++i) {
     const HopTruth& h = hops[i];
     report.info("%s hop %zu: error %.1f ps = jitter %.1f + requester y %.1f (y off by %.2f ppm) + responder y %.1f + "
-                "residual %.1f, over %u exchanges",
+                "residual %.1f, over %u exchanges; mean jitter of all %u calibration edges %.1f",
                 prefix, i + 1, h.error_ps, h.jitter_ps, h.freq_req_ps, h.y_req_ppm, h.freq_rsp_ps, h.residual_ps,
-                h.exchanges);
+                h.exchanges, h.line_edges, h.line_jitter_ps);
     std::snprintf(name, sizeof(name), "%s_hop_residual_ps_%zu", prefix, i + 1);
     report.figure(name, h.residual_ps, "ps");
     sum += h.error_ps;

@@ -425,6 +425,8 @@ struct HopTruth {
   double freq_rsp_ps = 0;  // turnarounds converted with the responder's y
   double residual_ps = 0;
   double y_req_ppm = 0;    // requester's y against its true offset, after the last exchange
+  double line_jitter_ps = 0;  // mean jitter of every request and response leading edge of the hop
+  unsigned line_edges = 0;
 };
 
 HopTruth hop_truth(const Dut& up, const Dut& dn, const Master& master, double delay_fs, uint32_t hop_read,
