@@ -125,8 +125,8 @@ module vp_planner_target
   // register above the period, the product bits below the quotient, the top
   // bit of the reciprocal difference (the spread product reads 30), the low
   // bit of every step_down_q and of diff_up_q (equal to the low bit of
-  // step_up_q and diff_down_q, so merged), and acc_cin_q, which is always 0
-  // because a digit's low bits never carry out of the carry-save sum
+  // step_up_q and diff_down_q, so merged), and acc_cin_q, which synthesis
+  // finds always 0 (a digit's low bits do not carry out of the carry-save sum)
   localparam int unsigned UNKEPT_FLOPS = (T_PAD_W - PERIOD_INT_W) + BASE_SHIFT +
       (RECIP_W - SPREAD_W) + NPH + 1 + 1;
 
