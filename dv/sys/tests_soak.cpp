@@ -236,6 +236,7 @@ class Soak {
   void check_lock(size_t i);
   void wait_ops(size_t i);
   void enable_when_idle(size_t i);
+  void wait_tx_idle(size_t i);
   void final_checks();
 
   unsigned draw(unsigned n) { return static_cast<unsigned>(rng_() % n); }
@@ -517,6 +518,10 @@ void Soak::per_cycle(size_t i, Dut& d) {
       if (pick == 2) duty = draw(1500);
       if (pick == 3) duty = 0xFFFF - draw(1500);
       d.beat(index, duty);
+      if (trace_ && index >= d.nph) {
+        std::printf("  beat %s index %u queued cycle %lld, %zu waiting\n", d.name.c_str(), index,
+                    static_cast<long long>(d.coarse()), d.beats_waiting());
+      }
       if (index < 8) m.duty[index] = duty;
       ++fig_.beats;
     }
@@ -688,9 +693,10 @@ void Soak::op_reset() {
   Module& m = mods_[i];
   Dut& d = *m.dut;
   env_.run_cycles(d, draw(static_cast<unsigned>(stream_.m * stream_.period_cycles)));
-  wait_ops(i);
-  check_segment(i, true);
   m.ops_enabled = false;
+  wait_ops(i);
+  wait_tx_idle(i);
+  check_segment(i, true);
   note("reset", i);
   env_.reset(d, 1 + draw(40));
   m.seg_fine = 0;
@@ -707,8 +713,9 @@ void Soak::op_reset() {
 // New carrier period and M: every module is disabled, reprogrammed and enabled
 void Soak::op_frame_change() {
   for (size_t i = 0; i < size_; ++i) {
-    wait_ops(i);
     mods_[i].ops_enabled = false;
+    wait_ops(i);
+    wait_tx_idle(i);
     env_.write(*mods_[i].dut, reg::kCtrl, 0);
   }
   draw_frame();
@@ -765,6 +772,15 @@ void Soak::enable_when_idle(size_t i) {
   };
   env_.run_until([&] { return !busy(); }, 100 * kUs);
   env_.write(d, reg::kCtrl, m.ctrl);
+}
+
+// The harness completes a frame on dn_tx only when its sender finishes it, so a
+// module is reset or disabled only while it sends nothing downstream
+void Soak::wait_tx_idle(size_t i) {
+  const TxPort* port = mods_[i].dut->dn_tx_port;
+  if (!port) return;
+  env_.run_until([&] { return port->frame < 0; }, 100 * kUs);
+  env_.run_cycles(*mods_[i].dut, 2);
 }
 
 // Gate edges against the model and dead times over the segment that ends now
