@@ -251,6 +251,14 @@ class Soak {
   void recover_all(double t_fs) {
     for (auto& m : mods_) m.recover_fs = t_fs;
   }
+
+  // A module still acquiring has its lock target counted from the end of a later disturbance
+  void push_recovery(unsigned frame) {
+    const double t = stream_.next_fs + (frame + 1.0 - stream_.next) * stream_.frame_fs(*master_);
+    for (auto& m : mods_) {
+      if (m.recover_fs >= 0) m.recover_fs = std::max(m.recover_fs, t);
+    }
+  }
   bool watchdog();
 
   Env& env_;
@@ -615,6 +623,7 @@ void Soak::op_frame_fault() {
   if (pos == ~0u) k = kFaultCrc;
   stream_.faults[f] = k;
   stream_.positions[f] = pos;
+  push_recovery(f);
   note("fault", 0, k * 100000 + f * 100 + pos % 100);
   fig_.crc += k == kFaultCrc;
   fig_.code += k == kFaultCode;
@@ -633,12 +642,14 @@ void Soak::op_loss() {
 
   // Lock must be back within the target from the first frame after the run
   const double back = stream_.next_fs + (first + count - stream_.next) * stream_.frame_fs(*master_);
-  recover_all(back);
+  for (auto& m : mods_) m.recover_fs = std::max(m.recover_fs, back);
 }
 
 void Soak::op_jump() {
   const unsigned amount = 2 + draw(250);
-  stream_.jumps[next_frame() + 1 + draw(3)] = amount;
+  const unsigned f = next_frame() + 1 + draw(3);
+  stream_.jumps[f] = amount;
+  push_recovery(f);
   note("jump", 0, amount);
   ++fig_.jumps;
 }
@@ -652,6 +663,7 @@ void Soak::op_freq_step() {
     step = uniform(-60, 60);
   } while (std::fabs(master + step - dut_ppm) > 200);
   stream_.step_ppm = step;
+  push_recovery(next_frame());
   note("freq", 0, static_cast<unsigned>(step + 100));
   ++fig_.freq_steps;
 }
