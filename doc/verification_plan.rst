@@ -25,9 +25,9 @@ specification.
 Every test is self-checking, runs on fixed seeds with assertions enabled and
 from a random initial state, and ends on a cycle watchdog. A few system tests
 also run on a build with the formal property modules bound into their units
-(``formal/sim_bind.f``), which checks the properties and the planner's input
-contract as concurrent assertions and changes the random initial values of
-the flops that are not reset.
+(``formal/sim_bind.f``), which checks the properties and the input contracts
+of the planner and its target unit as concurrent assertions and changes the
+random initial values of the flops that are not reset.
 Coverage fails when a cover point is neither hit nor excluded with its
 reason. ``make test`` runs
 them all at the shipped build. CI also runs the unit tests at NPH = 1 with
@@ -249,11 +249,10 @@ registers after every window of its acquisition.
 The model stages each period word at the cycle that section 6.1 gives from
 the window decision. The specification does not fix the cycle in which the
 receiver reports a frame, so the model takes it as two cycles early to 16
-cycles late against the frame's length from its leading edge, and a hand-over
-update as either an acquire or a track update. PERIOD_INT and PERIOD_FRAC are
-not compared while a word is in that span, and a reference commit point
-inside it fails the test, because the model cannot tell which period the
-carrier then runs.
+cycles late against the frame's length from its leading edge. PERIOD_INT and
+PERIOD_FRAC are not compared while a word is in that span, and a reference
+commit point inside it fails the test, because the model cannot tell which
+period the carrier then runs.
 
 chain_2, chain_4_m8, chain_4_m16 and chain_8 also report every calibrated hop
 against the link delay of the harness. The error of HOP_DELAY is split into
@@ -263,7 +262,7 @@ responder's y, each against the true frequency offset, and a residual. The
 mean and spread over the hops of a test are reported for the error and for
 the residual.
 Over the 25 hops of chain_4_m8 and chain_4_m16 at seeds 1 to 3 and chain_8
-(``VP_CHECK_EVERY=1 make sys-run SYS_TESTS=chain_4_m16 SEED=1`` and so on)
+(``VP_CHECK_EVERY=1 make sys SYS_TESTS=chain_4_m16 SEED=1`` and so on)
 the error averages +27.8 ps with a spread of 41 ps, and the edge jitter of
 the exchanges used accounts for +26.4 ps of it. Every calibration edge on the
 lines is used, so the jitter is not selected. The residual averages +2.3 ps

@@ -216,11 +216,8 @@ module vp_respread_props
   cover property (@(posedge clk_i) rst_ni && done_i && stays[0] && (slewed_i[0] < off_i[0]) &&
       (slewed_i[0] == target_i[0]));
 `else
-  // Left out where the system testbench binds the properties
-`ifndef VP_PROPS_BOUND
   m_input_contract :
   assert property (@(posedge clk_i) disable iff (!rst_ni) contract_ok);
-`endif
 
   a_done_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> int'(age_q) == DONE_AGE);
