@@ -187,6 +187,8 @@ struct Module {
   double recover_fs = -1;
   bool recover_failed = false;
   int cmd_stuck = 0;
+  bool beats_paused = false;
+  int64_t bad_beat = -1000;  // cycle by which the last out-of-range beat is taken
   unsigned duty[8] = {0, 0, 0, 0, 0, 0, 0, 0};  // last beat per phase, for the failure notes
 };
 
@@ -514,7 +516,7 @@ void Soak::per_cycle(size_t i, Dut& d) {
   }
 
   // Duty beats in random bursts, a few with a phase index out of range
-  if (live && draw(240) == 0) {
+  if (live && !m.beats_paused && draw(240) == 0) {
     const unsigned burst = 1 + draw(6);
     for (unsigned n = 0; n < burst; ++n) {
       unsigned index = draw(d.nph);
@@ -526,6 +528,7 @@ void Soak::per_cycle(size_t i, Dut& d) {
       if (pick == 2) duty = draw(1500);
       if (pick == 3) duty = 0xFFFF - draw(1500);
       d.beat(index, duty);
+      if (index >= d.nph) m.bad_beat = d.coarse() + static_cast<int64_t>(d.beats_waiting());
       if (trace_ && index >= d.nph) {
         std::printf("  beat %s index %u queued cycle %lld, %zu waiting\n", d.name.c_str(), index,
                     static_cast<long long>(d.coarse()), d.beats_waiting());
@@ -546,6 +549,7 @@ void Soak::per_cycle(size_t i, Dut& d) {
     const auto& windows = d.model->windows();
     const int64_t since = windows.empty() ? 1 << 20 : d.coarse() - windows.back().outcome_cycle;
     if (d.model->window_open() || since < kServoMax + 40) clear &= ~((1u << kEvCap) | (1u << kEvLock));
+    if (d.coarse() < m.bad_beat + 16) clear &= ~(1u << kEvAxisErr);
     switch (draw(8)) {
       case 0:
       case 1: op = d.apb(true, reg::kEvent, clear, 1 + draw(15)); break;
@@ -933,13 +937,20 @@ void Soak::frame() {
       continue;
     }
     if (model.windows().size() == seen) env_.run_cycles(d, 2000);
+
+    // AXIS_ERR follows a dropped beat by a cycle or two that section 9 leaves
+    // open, so no beat is taken while the registers are compared
+    mods_[i].beats_paused = true;
     env_.run_cycles(d, 160);
+    env_.run_until([&] { return d.beats_waiting() == 0; }, 10 * kUs);
+    env_.run_cycles(d, 4);
     const unsigned before = report.errors;
     env_.check_registers(d, "after window");
     const uint32_t ev = env_.read(d, reg::kEvent);
     if (ev) env_.write(d, reg::kEvent, ev);
     check_quiet(i);
     check_lock(i);
+    mods_[i].beats_paused = false;
     if (report.errors != before) {
       uint32_t want = 0, mask = 0;
       model.expected_read(reg::kStatus, want, mask);
