@@ -336,7 +336,9 @@ addresses inside and outside the map. The checks are listed below.
    commands               a command whose sequence has been reached is not pending at
                           two quiet points in a row (section 8.2)
    lock                   every module locked within 200 periods of the end of a loss,
-                          a reset or an enable, also the module below a reset module
+                          a reset or an enable, also the module below a reset module,
+                          counted from the end of the last disturbance that reaches a
+                          module while it acquires
    end state              after ten quiet frames: TRACK, LOCKED, the master's N, no
                           pending command, ACTIVE and RUNNING as N and BASE give
    watchdog               the run fails when it outlasts two of its longest frames per
@@ -355,8 +357,13 @@ by the random W1C within SERVO_MAX_CYCLES + 40 cycles of a decision, and the
 counters are written with a nonzero strobe only, until the model follows
 section 13.1 there. A module is enabled again between frames only, because the
 harness gives the model no partial frame when the enable rises inside a frame
-that the front end saw before a reset. Edges in the last 600 cycles before a
-reset are not compared. P_NOM changes only while the module is disabled, and
+that the front end saw before a reset, and a module is reset or disabled only
+while it sends nothing on dn_tx, because the harness completes a downstream
+frame only when its sender finishes it. No duty beat is taken while registers
+are compared, and AXIS_ERR is kept out of the random W1C for 16 cycles after a
+dropped beat, because section 9 does not give the cycle in which AXIS_ERR
+follows the beat. Edges in the last 600 cycles before a reset are not
+compared. P_NOM changes only while the module is disabled, and
 neither PHASE_CFG.BASE nor the fault inputs are drawn.
 
 4 Targets
