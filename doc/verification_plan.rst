@@ -64,8 +64,8 @@ The unit testbenches and what each covers are listed below.
                 R1, R2, R3 and S2 as directed cases, 0 % and 100 % and duties just
                 inside each clamp, dead time longer than the pulse, forced off in
                 mid-pulse, a restart after the dead-time checker's last off-edges
-                are set 2^31 + 2^20 fine steps back (an idle phase of about
-                140 ms at FINE_W = 5)
+                are set 2^30 + 2^20 and 2^31 + 2^20 fine steps back (idle phases
+                of about 70 and 140 ms at FINE_W = 5), which must lapse
    timebase     records of the reference carrier against Z(k + 1) = Z(k) + P(k)
                 from Z(0) = 0 with a boundary every M periods, phase steps of both
                 signs whose value is valid in the step cycle only, and negative

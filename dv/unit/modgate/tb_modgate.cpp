@@ -565,20 +565,28 @@ static uint32_t phase_word(const T &words, int phase) {
 
 static uint32_t phase_word(uint32_t word, int) { return word; }
 
-// Moves the dead-time checker's last off-edge of every leg 2^31 + 2^20 fine
-// steps into the past, as a phase idle for about 140 ms at FINE_W = 5 would
-// leave it. A checker that compares the wrapped times flags the next on-edge.
+// Ages the dead-time checker's last off-edges, as an idle phase would leave
+// them: the high-side one 2^30 + 2^20 fine steps back (about 70 ms at
+// FINE_W = 5) and the low-side one 2^31 + 2^20 back (about 140 ms), where a
+// compare of the wrapped times flags the next on-edge. Both must lapse.
 static bool age_dead_time_check(Vvp_modgate_tb *top, int nph, uint32_t now) {
   auto &check = top->rootp->vlSymsp->TOP__vp_modgate_tb__u_modulator__u_edges__u_dead_time;
-  const uint32_t stale = now - 0x80000000u - 0x100000u;
+  const uint32_t high_stale = now - 0x40000000u - 0x100000u;
+  const uint32_t low_stale = now - 0x80000000u - 0x100000u;
   bool written = true;
   for (int i = 0; i < nph; ++i) {
-    set_phase_word(check.high_off_q, i, stale);
-    set_phase_word(check.low_off_q, i, stale);
-    written = written && phase_word(check.high_off_q, i) == stale &&
-              phase_word(check.low_off_q, i) == stale;
+    set_phase_word(check.high_off_q, i, high_stale);
+    set_phase_word(check.low_off_q, i, low_stale);
+    written = written && phase_word(check.high_off_q, i) == high_stale &&
+              phase_word(check.low_off_q, i) == low_stale;
   }
   return written;
+}
+
+// Legs whose last off-edge the dead-time checker holds as valid
+static uint32_t dead_time_flags(Vvp_modgate_tb *top) {
+  auto &check = top->rootp->vlSymsp->TOP__vp_modgate_tb__u_modulator__u_edges__u_dead_time;
+  return static_cast<uint32_t>(check.high_off_ok_q) | static_cast<uint32_t>(check.low_off_ok_q);
 }
 
 struct Seen {
@@ -663,8 +671,14 @@ int main(int argc, char **argv) {
   for (int i = 0; i < nph; ++i) forced[i] = want[i].forced;
 
   for (long n = 0; n < tl.cycles; ++n) {
-    if (n == stale_cycle && !age_dead_time_check(top.get(), nph, dut_time(n * cs)))
-      fail("stop_and_restart", "dead-time checker state not written");
+    if (n == stale_cycle) {
+      if (!dead_time_flags(top.get()))
+        fail("stop_and_restart", "dead-time checker holds no off-edge to age");
+      if (!age_dead_time_check(top.get(), nph, dut_time(n * cs)))
+        fail("stop_and_restart", "dead-time checker state not written");
+    }
+    if (n == stale_cycle + 2 && dead_time_flags(top.get()))
+      fail("stop_and_restart", "aged off-edges of the dead-time checker still valid");
 
     // Inputs of cycle n
     top->coarse_i = (coarse0 + static_cast<uint32_t>(n)) & coarse_mask;
