@@ -141,7 +141,13 @@ struct Stream {
         p.flips = {2 * b, 2 * b + 1};
         break;
       }
-      case kFaultCode: p.flips = {2 * pos}; break;
+      case kFaultCode: {
+        // The pair is made high-high, because a low run of 16 cycles inside
+        // the frame lets the receiver take a new leading edge (section 4.3)
+        const std::vector<uint8_t> bits = encode_bits(p.frame);
+        p.flips = {bits[pos] ? 2 * pos + 1 : 2 * pos};
+        break;
+      }
       case kFaultCut: p.truncate_chips = static_cast<int>(pos); break;
       case kFaultTdc: p.drop_tdc = true; break;
       default: break;
