@@ -120,6 +120,7 @@ void BlockModel::reset() {
   v1.offset.assign(nph_, 0);
   valleys_.push_back(v1);
   next_commit_ = 1;
+  last_commit_cycle_ = -1;
   next_occur_ = 0;
   staged_ = p_nom;
   period_in_force_ = p_nom;
@@ -227,8 +228,9 @@ void BlockModel::apb_write(int64_t cycle, uint32_t addr, uint32_t data, unsigned
     if ((data & bytes) & (1u << kEvCap)) cap_valid_ = false;
     return;
   }
+  // WC clears whatever the strobes hold
   if (addr >= reg::kMissCnt && addr <= reg::kTdcMissCnt) {
-    if (bytes) counters_[(addr - reg::kMissCnt) / 4] = 0;
+    counters_[(addr - reg::kMissCnt) / 4] = 0;
     return;
   }
   if (addr == reg::kFault) {
@@ -272,7 +274,18 @@ void BlockModel::write_field(int64_t cycle, uint32_t addr, uint32_t value) {
       break;
     }
     case reg::kPNomInt: {
-      if (state_ == kOff) stage(cycle + 1, cycle + 4, (uint64_t{value} << 24) | p_nom_frac_staged_);
+      // In OFF the staged word is P_NOM, taken from the first commit point after the write
+      if (state_ == kOff) stage(cycle + 1, cycle + 1, (uint64_t{value} << 24) | p_nom_frac_staged_);
+      break;
+    }
+    case reg::kFrame: {
+      // A write that reaches FRAME by the second cycle after the last commit
+      // point still numbers the valley that commit point added
+      const int64_t k = next_commit_ - 1;
+      if (last_commit_cycle_ >= 0 && cycle <= last_commit_cycle_ + 1 && k >= base_ && k + 1 <= last_index() &&
+          !valley(k + 1).occurred) {
+        number_next(k);
+      }
       break;
     }
     case reg::kPhaseCfg: mode_.set(cycle, (value >> 8) & 0xFF); break;
@@ -537,14 +550,23 @@ void BlockModel::commit_ref(int64_t k, int64_t cycle) {
   // Next valley
   Valley next;
   next.zq = v.zq + static_cast<int64_t>(staged_);
-  const unsigned m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
-  next.pidx = (v.pidx + 1) % m;
-  next.boundary = next.pidx == 0;
-  next.seq = next.boundary ? ((v.seq + 1) & 0xFF) : v.seq;
   next.offset.assign(nph_, 0);
   valleys_.push_back(next);
+  number_next(k);
+  last_commit_cycle_ = cycle;
   compute_offsets(k + 1, cycle);
   next_commit_ = k + 1;
+}
+
+// Period index of the valley after k, from the FRAME value in the second cycle
+// after k's commit point, with no modulo (section 7.1)
+void BlockModel::number_next(int64_t k) {
+  const Valley& v = valley(k);
+  Valley& next = valley(k + 1);
+  const unsigned m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
+  next.pidx = v.pidx + 1 >= m ? 0 : v.pidx + 1;
+  next.boundary = next.pidx == 0;
+  next.seq = next.boundary ? ((v.seq + 1) & 0xFF) : v.seq;
 }
 
 void BlockModel::occur_valley(int64_t k, int64_t cycle) {
@@ -968,11 +990,8 @@ void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p,
   y_log_.push_back({cycle_lo, servo_.freq_est});
   e_last_ = r.e_full;
 
-  // Section 6.1 gives D + 18 for an acquire update and D + 17 for a track
-  // update, and does not say which a hand-over update is, so both are allowed
-  const bool handover = state_ != kAcquire && !track;
-  stage_after_report(p.report, track || handover ? kWordTrack : kWordAcquire, track ? kWordTrack : kWordAcquire,
-                     servo_.period);
+  const int64_t word = state_ == kAcquire ? kWordAcquire : kWordTrack;
+  stage_after_report(p.report, word, word, servo_.period);
   phase_err_ = r.e_full;
 
   Capture c;
@@ -1027,6 +1046,7 @@ void BlockModel::outcome_miss(int64_t cycle, bool at_hold_end) {
     }
     lock_count_ = 0;
     ++misses_;
+    after_freq_step_ = false;
     if (stepped_ && !freq_stepped_) {
       stepped_ = false;
       next_window_k_ = -1;

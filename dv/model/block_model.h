@@ -243,6 +243,7 @@ class BlockModel {
   const Valley& valley(int64_t k) const { return valleys_[static_cast<size_t>(k - base_)]; }
   int64_t last_index() const { return base_ + static_cast<int64_t>(valleys_.size()) - 1; }
   void commit_ref(int64_t k, int64_t cycle);
+  void number_next(int64_t k);
   void occur_valley(int64_t k, int64_t cycle);
   void stage(int64_t lo, int64_t hi, uint64_t period);
   void stage_after_report(int64_t report, int64_t word_early, int64_t word_late, uint64_t period);
@@ -304,6 +305,7 @@ class BlockModel {
   std::deque<Valley> valleys_;
   int64_t base_ = 0;
   int64_t next_commit_ = 0;
+  int64_t last_commit_cycle_ = -1;
   int64_t next_occur_ = 0;
   uint64_t staged_ = 0;
   uint64_t period_in_force_ = 0;

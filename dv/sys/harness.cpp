@@ -327,10 +327,12 @@ void Dut::classify_line(FrontEnd& fe, bool en) {
     const unsigned code = std::min<unsigned>(static_cast<unsigned>(dt / fine_fs()), max_code);
     bool leading = false;
     bool partial = false;
-    if (lf && !lf->seen) {
-      lf->seen = true;
+    // A frame met again after the enable rose anew or after a reset is a partial frame
+    if (lf && (!lf->seen || lf->seen_on_fs != fe.on_fs)) {
       leading = true;
-      partial = t != lf->lead_fs;
+      partial = lf->seen || t != lf->lead_fs;
+      lf->seen = true;
+      lf->seen_on_fs = fe.on_fs;
     }
     const bool drop = leading && lf->plan.drop_tdc;
     if (!drop) fe.tdc.push_back({m + 2, code});

@@ -73,6 +73,7 @@ struct LinkFrame {
   std::shared_ptr<std::vector<uint8_t>> chips = std::make_shared<std::vector<uint8_t>>();
   bool complete = true;  // false while a module is still sending it
   bool seen = false;
+  int64_t seen_on_fs = -1;  // front-end on time when the receiver first saw it
 
   // Launch and leading-edge timestamp, each in its module's fine time
   bool launched = false;
