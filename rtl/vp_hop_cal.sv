@@ -615,18 +615,18 @@ module vp_hop_cal
   logic  turn_fits;
   logic  req_seen;
   time_t turn_q;
-  time_t launch_time;
+  time_t launch_time_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q      <= '0;
-      launch_time <= '0;
+      turn_q        <= '0;
+      launch_time_q <= '0;
     end else begin
       if (operand_load) begin
         turn_q <= turn_full;
       end
       if (tx_send) begin
-        launch_time <= {coarse_i + 1'b1, {FINE_W{1'b0}}};
+        launch_time_q <= {coarse_i + 1'b1, {FINE_W{1'b0}}};
       end
     end
   end
@@ -663,7 +663,7 @@ module vp_hop_cal
   `VP_ASSERT(ResponderFirst_A, (rsp_q.state == RSP_WAIT) && tx_ready |-> rsp_mt_rsp_i.grant, clk_i,
              rst_ni)
   `VP_ASSERT(TurnFits_A, operand_load |-> turn_fits, clk_i, rst_ni)
-  `VP_ASSERT(RespLaunchTime_A, tx_launch |-> (launch_time - rsp_q.ts_lead == turn_q + LEAD_TIME),
+  `VP_ASSERT(RespLaunchTime_A, tx_launch |-> (launch_time_q - rsp_q.ts_lead == turn_q + LEAD_TIME),
              clk_i, rst_ni)
   `VP_ASSERT(HoldWhileResponding_A, rsp_q.state != RSP_IDLE |-> rx_hold_o, clk_i, rst_ni)
   `VP_ASSERT(ReqGateHolds_A, !req_gate_en |-> req_d == req_q, clk_i, rst_ni)

@@ -274,7 +274,7 @@ module vp_master_time
 
 `ifndef VP_NO_SVA
   logic                     abandon;
-  mt_result_t               offset_at_start;
+  mt_result_t               offset_start_q;
   logic signed [HIGH_W-1:0] high_low;
   logic                     offset_held;
   logic                     high_fits;
@@ -287,13 +287,13 @@ module vp_master_time
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offset_at_start <= '0;
+      offset_start_q <= '0;
     end else if (start) begin
-      offset_at_start <= offset[start_port];
+      offset_start_q <= offset[start_port];
     end
   end
 
-  assign offset_held = (offset_owner == offset_at_start);
+  assign offset_held = (offset_owner == offset_start_q);
   assign high_low = dropped[LOW_W+:HIGH_W];
   assign high_fits = (dropped[RESULT_W-1:LOW_W] == (RESULT_W - LOW_W)'(high_low));
 `endif
