@@ -250,9 +250,12 @@ transition that comes while its enable is low, and when the enable rises in
 the middle of a frame the partial frame is rejected as a code violation. A
 frame in progress when the enable falls is abandoned without a report.
 
-Each rejected frame raises exactly one error, in this order of precedence:
-TDC_MISS (no TDC report), CODE_ERR (code violation, truncation or malformed),
-CRC_ERR (CRC mismatch). Each has a 16-bit saturating counter and an event.
+Each frame that the upstream receiver rejects raises exactly one error, in
+this order of precedence: TDC_MISS (no TDC report), CODE_ERR (code violation,
+truncation or malformed), CRC_ERR (CRC mismatch). Each has a 16-bit saturating
+counter and an event. A frame that the downstream receiver rejects raises no
+error and is not counted. While a response is awaited it fails the exchange
+(section 12.3).
 
 5 Sync window and state machine
 ===============================
