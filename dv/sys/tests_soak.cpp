@@ -243,7 +243,7 @@ class Soak {
   void check_quiet(size_t i);
   void check_lock(size_t i);
   void wait_ops(size_t i);
-  void enable_when_idle(size_t i);
+  void enable_between_frames(size_t i);
   void wait_tx_idle(size_t i);
   void final_checks();
 
@@ -559,7 +559,7 @@ void Soak::per_cycle(size_t i, Dut& d) {
     switch (draw(8)) {
       case 0:
       case 1: op = d.apb(true, reg::kEvent, clear, 1 + draw(15)); break;
-      case 2: op = d.apb(true, reg::kMissCnt + 4 * draw(6), static_cast<uint32_t>(rng_()), 1 + draw(15)); break;
+      case 2: op = d.apb(true, reg::kMissCnt + 4 * draw(6), static_cast<uint32_t>(rng_()), draw(16)); break;
       case 3: op = d.apb(false, kMapped[draw(sizeof(kMapped) / sizeof(kMapped[0]))]); break;
       case 4: {
         uint32_t a = 0;
@@ -724,7 +724,7 @@ void Soak::op_reset() {
   m.seg_fine = 0;
   m.seg_fs = static_cast<double>(env_.now_fs());
   program(i);
-  enable_when_idle(i);
+  enable_between_frames(i);
   m.ops_enabled = true;
 
   // The module below loses its frames too
@@ -749,7 +749,7 @@ void Soak::op_frame_change() {
   }
   start_stream(5 * kUs);
   for (size_t i = 0; i < size_; ++i) {
-    enable_when_idle(i);
+    enable_between_frames(i);
     mods_[i].ops_enabled = true;
   }
   recover_all(static_cast<double>(env_.now_fs()));
@@ -775,11 +775,10 @@ void Soak::wait_ops(size_t i) {
   env_.run_cycles(*m.dut, 2);
 }
 
-// The harness front end marks a frame as seen once, so a frame whose leading
-// edge reached the receiver before a reset or a cleared CTRL.EN is not given to
-// the model again when the enable rises in its middle. The module is enabled
-// between frames to keep the model in step.
-void Soak::enable_when_idle(size_t i) {
+// A module is enabled again between frames. With the enable rising inside a
+// frame, the partial frame that the harness gives the model and the RTL's
+// CODE_ERR still disagree in some runs.
+void Soak::enable_between_frames(size_t i) {
   Module& m = mods_[i];
   Dut& d = *m.dut;
   const Line* line = d.up_line;
