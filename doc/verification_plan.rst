@@ -280,7 +280,10 @@ to 720 cycles and M of 6 to 16 with M·T at least 2,400 cycles, with a
 HOLDOVER_LIMIT of 2 to 6, random carrier modes, dead times and minimum pulse
 within the rule of section 16, and N of 1 to NPH·modules + 1. The period, the
 link delays and the position of a code fault are drawn so that every window
-decision stays clear of the reference commit points by the servo latency.
+decision stays clear of the reference commit points by the servo latency. A
+code violation always leaves a high chip pair, because a long low run inside a
+frame lets the receiver take a new leading edge (section 4.3), which the model
+does not follow.
 
 After the first twelve frames an operation is drawn before three frames in
 five, and a quarter of the draws does nothing. The operations and their
@@ -298,7 +301,7 @@ shares are listed below.
    frame loss           7 %    1 to HOLDOVER_LIMIT + 3 frames, so holdover or LOS
    sequence jump        5 %    2 to 251
    frequency step       8 %    master frequency within ±60 ppm of its crystal, at
-                               most 200 ppm from a module
+                               most 200 ppm from the first module
    settings             14 %   DEADTIME, MIN_PULSE and the carrier modes of a module
    CAL_START            5 %    LOG2, RETRY and TIMEOUT at reset or drawn
    GATE_EN cleared      4 %    for one to three periods
@@ -353,11 +356,10 @@ operations from one of the stream.
 
 Some points are left out on purpose. CMD_APPLY, CAL_DONE and CAL_FAIL are not
 compared, because the model does not predict them. CAP and LOCK are not cleared
-by the random W1C within SERVO_MAX_CYCLES + 40 cycles of a decision, and the
-counters are written with a nonzero strobe only, until the model follows
-section 13.1 there. A module is enabled again between frames only, because the
-harness gives the model no partial frame when the enable rises inside a frame
-that the front end saw before a reset, and a module is reset or disabled only
+by the random W1C within SERVO_MAX_CYCLES + 40 cycles of a decision. A module
+is enabled again between frames only, because with the enable rising inside a
+frame the partial frame given to the model and the RTL's CODE_ERR still
+disagree in some runs, and a module is reset or disabled only
 while it sends nothing on dn_tx, because the harness completes a downstream
 frame only when its sender finishes it. No duty beat is taken while registers
 are compared, and AXIS_ERR is kept out of the random W1C for 16 cycles after a
