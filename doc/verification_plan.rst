@@ -418,3 +418,10 @@ its first plan only, and the rounding of the targets is proved for the phase
 counts 2 and 8 only (formal/README.rst). The sign-off flow (placement and
 routing, equivalence of the routed netlist, gate-level simulation) runs outside
 CI with ``make pnr``, ``make equiv`` and ``make gate-sim``.
+
+The reference model does not hold a window open for a SYNC frame flagged
+CAL_FOLLOWS, so a miss decided after such a hold would be placed at the plain
+hold end. When a FRAME write reaches the period index of a valley already
+added, the model renumbers that valley but keeps the offsets planned for it.
+Both were found by reading the specification against the model, not by a
+failing test.

@@ -761,6 +761,7 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   misses_ = 0;
   if (state_ == kLos) state_ = kAcquire;
   n_ = f.n_active;
+  place_active();
   arm_command(f, cycle);
 
   // Windows from the next boundary on
@@ -825,6 +826,7 @@ void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
   misses_ = 0;
   phase_err_ = r.e_full;
   n_ = f.n_active;
+  place_active();
   arm_command(f, cycle);
   if (frequency) {
     // I grows by D/(2M), the drift of two frames, through R(M) = round(2^(17 + L_M) / M)
@@ -887,6 +889,7 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   // Phase count
   if (state_ == kAcquire) {
     n_ = f.n_active;
+    place_active();
   } else if (f.n_active != n_ && !(cmd_pending_ && cmd_n_ == f.n_active)) {
     mismatch_pending_ = true;
     mismatch_n_ = f.n_active;
@@ -1166,6 +1169,19 @@ void BlockModel::change_n(unsigned n_new, int64_t k, int64_t cycle) {
   (void)k;
   (void)cycle;
   n_ = n_new;
+  place_active();
+}
+
+// Before lock every active phase sits at its target, so a new N shows at once
+// in the periods not yet begun (PHASE_STATUS.ACTIVE, sections 8.1 and 13.1)
+void BlockModel::place_active() {
+  if (state_ != kAcquire && locked_) return;
+  const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
+  uint32_t active = 0;
+  for (unsigned i = 0; i < nph_; ++i) {
+    if (base + i < n_) active |= 1u << i;
+  }
+  for (int64_t k = std::max(next_occur_, base_); k <= last_index(); ++k) valley(k).active = active;
 }
 
 // Count changes due at the boundary with sequence seq, in the order they apply

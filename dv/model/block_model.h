@@ -272,6 +272,7 @@ class BlockModel {
   void arm_command(const Frame& f, int64_t cycle);
   void boundary_commands(int64_t k, int64_t cycle);
   void change_n(unsigned n_new, int64_t k, int64_t cycle);
+  void place_active();
   std::vector<unsigned> changes_due(unsigned seq) const;
   void plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64_t cycle);
   int64_t target_offset(unsigned phase, int64_t t_ref, unsigned n) const;
