@@ -368,6 +368,13 @@ follows the beat. Edges in the last 600 cycles before a reset are not
 compared. P_NOM changes only while the module is disabled, and
 neither PHASE_CFG.BASE nor the fault inputs are drawn.
 
+Seeds 1 to 12 of both tests were run at the shipped build, and seeds 1 to 5 at
+NPH = 1 with FINE_W = 4 and at NPH = 8 with FINE_W = 6, outside CI. Every seed
+fails at the shipped build, mostly where the model and the RTL differ on points
+that the specification leaves open. The known issues list the first failure of
+each CI seed and sum up the other seeds. At NPH = 1 with FINE_W = 4, seeds 1 to
+3 of soak_chain2 pass.
+
 4 Targets
 =========
 
