@@ -842,8 +842,10 @@ when the synchronized input is low. The phase restarts at its first valley
 after the latch is clear, with the block locked.
 
 On entry to LOS every phase is forced off from cycle c + LOS_OFF_CYCLES at the
-latest, where c is the cycle in which the window's hold ends and
-LOS_OFF_CYCLES = 4.
+latest, where c is the cycle before the window's decision D (section 6.1) and
+LOS_OFF_CYCLES = 4. After a miss c is the cycle in which the window's hold
+ends. After an accepted frame without CORR_VALID c is R + 2, where R is the
+cycle in which the frame is reported.
 
 12 Chain operation
 ==================
