@@ -1056,7 +1056,10 @@ void Soak::run(unsigned steps) {
   report.figure("soak_commands", fig_.commands, "");
   report.figure("soak_losses_to_los", fig_.losses, "");
   report.figure("soak_holdovers", fig_.holdovers, "");
-  report.figure("soak_frame_faults", fig_.crc + fig_.code + fig_.cut + fig_.tdc, "CRC, code, cut, TDC");
+  report.figure("soak_crc_errors", fig_.crc, "frames");
+  report.figure("soak_code_violations", fig_.code, "frames");
+  report.figure("soak_truncated_frames", fig_.cut, "frames");
+  report.figure("soak_tdc_misses", fig_.tdc, "frames");
   report.figure("soak_seq_jumps", fig_.jumps, "");
   report.figure("soak_freq_steps", fig_.freq_steps, "");
   report.figure("soak_setting_changes", fig_.settings, "");
@@ -1067,6 +1070,7 @@ void Soak::run(unsigned steps) {
   report.figure("soak_async_accesses", fig_.async_ops, "");
   report.figure("soak_beats", fig_.beats, "");
   report.figure("soak_frames_sent", stream_.sent, "");
+  report.figure("soak_frames_lost", stream_.lost, "");
   report.figure("soak_edges_compared", fig_.edges, "edges");
   report.figure("soak_edge_mismatches", fig_.edge_bad, "edges");
   report.figure("soak_overlap_errors", fig_.overlap_bad, "");
