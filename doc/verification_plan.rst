@@ -308,7 +308,8 @@ shares are listed below.
    module reset         3 %    1 to 40 cycles at a random point, then programmed and
                                enabled again
    period and M         3 %    every module disabled, P_NOM, RECIP and FRAME written
-                               for a new period and M, then enabled again
+                               for a new period and M, then enabled again; the
+                               stream goes on with a phase of its own
    ===================  =====  ======================================================
 
 In every cycle duty beats can start in bursts of one to six (one in 64 with a
