@@ -647,6 +647,18 @@ void Soak::op_loss() {
   const unsigned count = 1 + draw(holdover_limit_ + 3);
   for (unsigned f = first; f < first + count; ++f) stream_.faults[f] = kFaultLost;
   note("loss", 0, first * 100 + count);
+
+  // Half of the runs carry a command whose S falls inside them, so it applies in holdover or LOS
+  if (draw(2) == 0) {
+    const unsigned nph = mods_[0].dut->nph;
+    const unsigned span = static_cast<unsigned>(size_) * nph;
+    const unsigned frame_s = first + draw(count);
+    unsigned n_new = 1 + draw(span + 1);
+    if (n_new == stream_.n_at(frame_s)) n_new = n_new % span + 1;
+    stream_.commands.push_back({frame_s, n_new, std::min(4u, frame_s - next_frame())});
+    note("command", 0, n_new * 1000 + frame_s);
+    ++fig_.commands;
+  }
   if (count >= holdover_limit_) ++fig_.losses;
   else ++fig_.holdovers;
 
