@@ -298,7 +298,8 @@ shares are listed below.
                                4 frames before S
    frame fault          10 %   CRC error, code violation, truncation or a missing TDC
                                report in one frame
-   frame loss           7 %    1 to HOLDOVER_LIMIT + 3 frames, so holdover or LOS
+   frame loss           7 %    1 to HOLDOVER_LIMIT + 3 frames, so holdover or LOS,
+                               half of them with a command whose S lies inside
    sequence jump        5 %    2 to 251
    frequency step       8 %    master frequency within ±60 ppm of its crystal, at
                                most 200 ppm from the first module
