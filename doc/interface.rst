@@ -340,8 +340,11 @@ A frame is accepted when it is a CRC-valid SYNC frame whose timestamp lies in
 the window, boundaries included. Acceptance is decided from the timestamp
 alone when the frame is reported. Any other SYNC frame reported while the
 window is open or its hold runs is rejected; a CRC-valid one outside the
-window raises WIN_REJ and counts in WINREJ_CNT. Every window ends with exactly
-one outcome:
+window raises WIN_REJ and counts in WINREJ_CNT. The window is open from the
+cycle in which its enable rises, GUARD cycles before the cycle that holds
+pred − W_eff, also in ACQUIRE, where the enable itself stays high. A
+CRC-valid SYNC frame reported after the window is started but before it opens
+is ignored and raises no WIN_REJ. Every window ends with exactly one outcome:
 
 * update: an accepted frame with CORR_VALID set,
 * no update: an accepted frame with CORR_VALID clear, or
@@ -366,6 +369,12 @@ prediction Zf(s) + A is where it would have been without the step. A phase
 step or re-step leaves P unchanged, and the frequency step changes it only
 from the commit point after the step, so the frame after any step is off its
 prediction by at most the drift of one frame, which section 16 keeps below W.
+This holds when the local frame that the step refers to runs M periods of the
+current period word. A FRAME or P_NOM write in OFF during that frame gives it
+another length, and the step does not restart the period index, so the next
+window is off by the difference and misses, and the frame after it takes a new
+phase step (section 5.3). Setting CTRL.EN again only after one whole local
+frame at the new FRAME and P_NOM avoids this.
 
 5.3 Acquisition
 ---------------
