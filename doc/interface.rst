@@ -616,8 +616,11 @@ reported like other periods, so a boundary passed in the catch-up gets its
 window, because its frame is still to come. This happens when a frame is
 reported after the next local boundary at the end of a long chain. The
 arrival offset A becomes c_f, or c_f + e_last after a re-step or a frequency
-step, which is the old A minus the step. Windows are started after the step,
-from times that include it. A boundary that passed between the report and
+step, which is the old A minus the step. A phase step taken from step mode is
+decided in cycle R + 2 of the report R (section 6.1). A read of PHASE_ERR
+returns its e_full from cycle R + 9 on, and a read of ARRIVAL the new A from
+cycle R + 11 on. Windows are started after the step, from times that include
+it. A boundary that passed between the report and
 the step gets its window with its moved time, so its prediction is unchanged
 in absolute time as well.
 
