@@ -353,9 +353,12 @@ is ignored and raises no WIN_REJ. Every window ends with exactly one outcome:
 
 In TRACK an outcome without update moves to HOLDOVER. In HOLDOVER an update
 moves to TRACK. HOLDOVER_LIMIT consecutive outcomes without update (misses
-and frames without CORR_VALID together) move TRACK or HOLDOVER to LOS. In
-ACQUIRE a miss resets the lock count and HOLDOVER_LIMIT consecutive misses
-move it to LOS.
+and frames without CORR_VALID together) move TRACK or HOLDOVER to LOS. The
+count includes the outcome that moves TRACK to HOLDOVER, so with
+HOLDOVER_LIMIT = 2 the second outcome without update in a row moves HOLDOVER
+to LOS, and with HOLDOVER_LIMIT = 1 the first moves TRACK to LOS without
+HOLDOVER. The count restarts at every update, step and lock. In ACQUIRE a miss
+resets the lock count and HOLDOVER_LIMIT consecutive misses move it to LOS.
 
 The prediction for boundary s is known once the time base has computed Zf(s),
 one period before the boundary. The window therefore opens on time when
