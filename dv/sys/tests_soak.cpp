@@ -750,7 +750,18 @@ void Soak::op_frame_change() {
     mods_[i].ops_enabled = false;
     wait_ops(i);
     wait_tx_idle(i);
-    env_.write(*mods_[i].dut, reg::kCtrl, 0);
+
+    // A cleared EN abandons a servo update in progress (section 15), at a cycle the
+    // model cannot place, so EN is cleared away from the window decisions
+    Dut& d = *mods_[i].dut;
+    const BlockModel& model = *d.model;
+    env_.run_until(
+        [&] {
+          const int64_t since = model.windows().empty() ? 1 << 20 : d.coarse() - model.windows().back().outcome_cycle;
+          return !model.window_open() && since > kServoMax + 40;
+        },
+        200 * kUs);
+    env_.write(d, reg::kCtrl, 0);
   }
   draw_frame();
   note("frame", 0, static_cast<unsigned>(stream_.period_cycles) * 1000 + stream_.m);
