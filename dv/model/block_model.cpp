@@ -121,6 +121,7 @@ void BlockModel::reset() {
   valleys_.push_back(v1);
   next_commit_ = 1;
   last_commit_cycle_ = -1;
+  n_records_.clear();
   next_occur_ = 0;
   staged_ = p_nom;
   period_in_force_ = p_nom;
@@ -581,6 +582,8 @@ void BlockModel::occur_valley(int64_t k, int64_t cycle) {
     last_boundary_k_ = k;
     last_boundary_z_ = v.z_int();
     boundary_commands(k, cycle);
+    n_records_.push_back({k, n_});
+    if (n_records_.size() > 4) n_records_.pop_front();
     if (n_ != plan_n_ && locked_ && state_ != kAcquire) {
       ++ambiguities_;
       char text[160];
@@ -865,7 +868,8 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   w_eff_ = regs_.at(reg::kWin);
 
   // Sequence jump
-  if (f.seq != window_.seq) {
+  const bool jump = f.seq != window_.seq;
+  if (jump) {
     raise(kEvSeqJump, cycle);
     count(4);
     if (cmd_pending_) {
@@ -886,14 +890,19 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
     }
   }
 
-  // Phase count
+  // Phase count, against the N recorded at the window's latched boundary (section 8.2)
   if (state_ == kAcquire) {
     n_ = f.n_active;
     place_active();
-  } else if (f.n_active != n_ && !(cmd_pending_ && cmd_n_ == f.n_active)) {
-    mismatch_pending_ = true;
-    mismatch_n_ = f.n_active;
+  } else if (locked_) {
+    for (const auto& r : n_records_) {
+      if (r.first == window_k_ && r.second != f.n_active) {
+        mismatch_pending_ = true;
+        mismatch_n_ = f.n_active;
+      }
+    }
   }
+  if (jump) n_records_.clear();
   arm_command(f, cycle);
 
   // Frequency step on the first window after the phase step, then re-steps

@@ -359,6 +359,7 @@ class BlockModel {
   bool cmd_late_ = false;
   bool mismatch_pending_ = false;
   unsigned mismatch_n_ = 0;
+  std::deque<std::pair<int64_t, unsigned>> n_records_;  // boundary valley and the N in force there
 
   // Re-spread
   struct PlanPhase {
