@@ -367,15 +367,18 @@ frame only when its sender finishes it. No duty beat is taken while registers
 are compared, and AXIS_ERR is kept out of the random W1C for 16 cycles after a
 dropped beat, because section 9 does not give the cycle in which AXIS_ERR
 follows the beat. Edges in the last 600 cycles before a reset are not
-compared. P_NOM changes only while the module is disabled, and
+compared. CTRL.EN is cleared for a period change only away from the window
+decisions, because an update abandoned by it (section 15) falls at a cycle the
+model cannot place. P_NOM changes only while the module is disabled, and
 neither PHASE_CFG.BASE nor the fault inputs are drawn.
 
 Seeds 1 to 12 of both tests were run at the shipped build, and seeds 1 to 5 at
-NPH = 1 with FINE_W = 4 and at NPH = 8 with FINE_W = 6, outside CI. Every seed
-fails at the shipped build, mostly where the model and the RTL differ on points
-that the specification leaves open. The known issues list the first failure of
-each CI seed and sum up the other seeds. At NPH = 1 with FINE_W = 4, seeds 1 to
-3 of soak_chain2 pass.
+NPH = 1 with FINE_W = 4 and at NPH = 8 with FINE_W = 6, outside CI. At the
+shipped build all of them failed, mostly where the model and the RTL differ on
+points that the specification left open, and after the later changes of the
+test and the model seed 3 of soak_single passes. The known issues list the
+first failure of each CI seed and sum up the other seeds. At NPH = 1 with
+FINE_W = 4, seeds 1 to 3 of soak_chain2 passed.
 
 4 Targets
 =========
