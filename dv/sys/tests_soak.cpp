@@ -257,7 +257,7 @@ class Soak {
   unsigned next_frame() const { return stream_.next; }
   double period_fs() const { return stream_.period_cycles * master_->cycle_fs(); }
   void recover_all(double t_fs) {
-    for (auto& m : mods_) m.recover_fs = t_fs;
+    for (auto& m : mods_) m.recover_fs = std::max(m.recover_fs, t_fs);
   }
 
   // A module still acquiring has its lock target counted from the end of a later disturbance
@@ -972,6 +972,22 @@ void Soak::frame() {
     env_.run_cycles(d, 160);
     env_.run_until([&] { return d.beats_waiting() == 0; }, 10 * kUs);
     env_.run_cycles(d, 4);
+
+    // A step reaches PHASE_ERR and ARRIVAL up to R + 11 (section 6.3), so no frame
+    // may end on the up line within the last 100 cycles
+    const Line* line = d.up_line;
+    env_.run_until(
+        [&] {
+          const int64_t t = env_.now_fs();
+          const int64_t settle = static_cast<int64_t>(100 * d.cycle_fs());
+          const size_t n = line->frames.size();
+          for (size_t k = n > 4 ? n - 4 : 0; k < n; ++k) {
+            const LinkFrame& f = line->frames[k];
+            if (f.lead_fs <= t && (!f.complete || t <= f.end_fs + settle)) return false;
+          }
+          return true;
+        },
+        20 * kUs);
     const unsigned before = report.errors;
     env_.check_registers(d, "after window");
     const uint32_t ev = env_.read(d, reg::kEvent);
