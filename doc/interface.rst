@@ -704,6 +704,15 @@ N is 0 after reset, so no phase is active until a frame has been accepted.
 In ACQUIRE, N takes each accepted frame's active count at once, and every
 active phase sits at its target.
 
+The phases and offsets of period k + 1 are planned at the reference commit
+point of Z(k) (section 7.2) from the N in force there, or from the N that the
+boundary at Z(k + 1) applies (section 8.2). A count taken after that commit
+point, as from a frame accepted in ACQUIRE, applies from the next plan.
+PHASE_STATUS.ACTIVE shows the phases that the last plan runs, from the cycle
+12 cycles after the one that the commit point ends, that is 36 cycles before
+the cycle that holds Z(k). Added phases of a re-spread appear in it from the
+plan of the period in which they start (section 8.3).
+
 8.2 Phase-count commands
 ------------------------
 
@@ -822,12 +831,15 @@ rise − (fall of the previous period) < DT_L + MINP.
 
 A phase runs when it is active, CTRL.GATE_EN is set, the block is locked and
 its fault latch is clear. It starts at its first valley V at which this holds
-at the commit point, with s_V low. When its first period is clamped to 0 % or
-its nominal rise is at least V + MINP, the low side turns on at V and L = V.
-Otherwise L = V − MINP and the low side stays off until the first fall. In
-either case the first period is clamped only by rule 1 and by the off-time
-test of rule 2 (section 10.2), as any other period, and in sawtooth mode its
-pulse rises at V.
+at the commit point, with s_V low. The conditions are read in the cycle that
+the commit point ends (section 7.2): the block counts as locked when STATUS
+reads LOCKED set with STATE TRACK or HOLDOVER in that cycle, and a phase is
+active when it is active in the period that starts at V (section 8.1). When
+its first period is clamped to 0 % or its nominal rise is at least V + MINP,
+the low side turns on at V and L = V. Otherwise L = V − MINP and the low side
+stays off until the first fall. In either case the first period is clamped
+only by rule 1 and by the off-time test of rule 2 (section 10.2), as any other
+period, and in sawtooth mode its pulse rises at V.
 
 A phase that stops running at a valley has both legs forced off from that
 valley. A fault, LOS, OFF or a cleared CTRL.GATE_EN forces both legs off at
