@@ -376,9 +376,9 @@ Seeds 1 to 12 of both tests were run at the shipped build, and seeds 1 to 5 at
 NPH = 1 with FINE_W = 4 and at NPH = 8 with FINE_W = 6, outside CI. At the
 shipped build all of them failed, mostly where the model and the RTL differ on
 points that the specification left open, and after the later changes of the
-test and the model seed 3 of soak_single passes. The known issues list the
-first failure of each CI seed and sum up the other seeds. At NPH = 1 with
-FINE_W = 4, seeds 1 to 3 of soak_chain2 passed.
+test and the model seeds 5 and 6 of soak_single and seed 2 of soak_chain2
+pass. The known issues list the first failure of each CI seed and sum up the
+other seeds. At NPH = 1 with FINE_W = 4, seeds 1 to 3 of soak_chain2 passed.
 
 4 Targets
 =========
