@@ -310,6 +310,13 @@ status bit is set on the move from ACQUIRE to TRACK and cleared on entry to
 LOS or OFF. Entry to TRACK from ACQUIRE raises LOCK, entry to HOLDOVER raises
 HOLDOVER and entry to LOS raises LOS.
 
+A state that a window decision in cycle D (section 6.1) enters reads in STATUS
+from cycle D + 1. This holds for HOLDOVER, for TRACK from HOLDOVER and for LOS.
+ACQUIRE after a phase step from LOS reads from cycle R + 3 of the frame's
+report R. The move from ACQUIRE to TRACK waits for the servo result and the
+lock count of the locking update, and TRACK reads from cycle D + 23 of that
+update's decision, with LOCKED set in the same cycle.
+
 5.2 Window
 ----------
 
