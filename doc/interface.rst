@@ -707,9 +707,16 @@ from the exact value by less than half a fine step, and by exactly half a
 fine step only when g·T/N lies halfway between two fine steps. Targets are
 recomputed whenever N or int(P) changes, also during a re-spread.
 
-N is 0 after reset, so no phase is active until a frame has been accepted.
-In ACQUIRE, N takes each accepted frame's active count at once, and every
-active phase sits at its target.
+N is 0 after reset, so no phase is active until a frame has been accepted. In
+ACQUIRE, N takes each accepted frame's active count at once, and every active
+phase sits at its target. Whether a plan places the active phases at their
+targets at once or re-spreads them (section 8.3) is decided by the state in
+the cycle in which the plan's record arrives, 4 cycles after the one that the
+reference commit point ends. A plan made in ACQUIRE, while the block is not
+locked, or after a plan with N = 0 places them at their targets. A plan made
+while the block is locked outside ACQUIRE re-spreads a change of N, also a
+change taken in ACQUIRE from the frame that locks the block, so that no offset
+jumps once gates may run.
 
 The phases and offsets of period k + 1 are planned at the reference commit
 point of Z(k) (section 7.2) from the N in force there, or from the N that the
