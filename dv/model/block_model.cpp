@@ -152,6 +152,7 @@ void BlockModel::reset() {
   w_eff_ = 16 * one;
   arrival_ = 0;
   phase_err_ = 0;
+  step_reads_ = StepReads{};
   servo_ = {};
   servo_.period = p_nom;
   y_log_.assign(1, {-1000, 0});
@@ -299,6 +300,15 @@ void BlockModel::write_field(int64_t cycle, uint32_t addr, uint32_t value) {
   }
 }
 
+// Old value before R + delay for the earliest R, unsure until the latest
+void BlockModel::step_read(int64_t delay, int32_t old_value, uint32_t& value, uint32_t& mask) const {
+  if (now_ < step_reads_.report_lo + delay) {
+    value = static_cast<uint32_t>(old_value);
+  } else if (now_ < step_reads_.report_hi + delay) {
+    mask = 0;
+  }
+}
+
 bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) const {
   addr &= 0xFFC;
   mask = 0xFFFFFFFF;
@@ -330,7 +340,10 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
       mask = cmd_pending_ ? 0x00FF3F01 : 0x1;
       return true;
     case reg::kHopDelay: value = regs_.at(reg::kHopDefault); mask = 0; return true;
-    case reg::kPhaseErr: value = static_cast<uint32_t>(phase_err_); return true;
+    case reg::kPhaseErr:
+      value = static_cast<uint32_t>(phase_err_);
+      step_read(9, step_reads_.phase_err, value, mask);
+      return true;
     case reg::kPeriodInt:
       value = static_cast<uint32_t>(period_in_force_ >> 24);
       mask = staged_ == period_in_force_ && pending_stage_.empty() ? 0xFFFFFFFF : 0;
@@ -341,7 +354,10 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
       return true;
     case reg::kInteg: value = static_cast<uint32_t>(servo_.integ); return true;
     case reg::kFreqEst: value = static_cast<uint32_t>(servo_.freq_est) & 0x3FFFF; return true;
-    case reg::kArrival: value = static_cast<uint32_t>(arrival_); return true;
+    case reg::kArrival:
+      value = static_cast<uint32_t>(arrival_);
+      step_read(11, step_reads_.arrival, value, mask);
+      return true;
     case reg::kPhaseStatus: {
       // The next reference period is ambiguous between a commit point and its valley
       const uint32_t latest = valleys_.back().active;
@@ -724,6 +740,9 @@ void BlockModel::report(Pending& p, int64_t cycle) {
     notes_.push_back("CRC-valid SYNC frame reported with no window");
     return;
   }
+
+  // A window opens when its enable rises, also in ACQUIRE, and ignores a frame reported before that
+  if (cycle < window_.rx_rise) return;
   const uint32_t lo = static_cast<uint32_t>(window_.lo);
   const uint32_t hi = static_cast<uint32_t>(window_.hi);
   const bool inside = static_cast<int32_t>(p.ts - lo) >= 0 && static_cast<int32_t>(hi - p.ts) >= 0;
@@ -746,6 +765,9 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
                                     static_cast<unsigned>(fine_w_));
   apply_step(cycle, b, r.e_full, f.seq);
+
+  // Reads return the new PHASE_ERR from R + 9 and the new ARRIVAL from R + 11
+  step_reads_ = {phase_err_, static_cast<int32_t>(arrival_), p.report - 2, p.report + kReportSlack};
   phase_err_ = r.e_full;
   arrival_ = r.c_f;
   w_eff_ = regs_.at(reg::kWin);
@@ -1032,12 +1054,16 @@ void BlockModel::no_update(int64_t cycle, bool at_hold_end) {
   } else {
     stage_after_report(cycle, kWordHold, kWordHold, held);
   }
+  // The count includes the outcome that leaves TRACK, so a limit of 1 goes to LOS without HOLDOVER
+  ++misses_;
+  if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) {
+    enter_los(cycle);
+    return;
+  }
   if (state_ == kTrack) {
     state_ = kHoldover;
     raise(kEvHoldover, cycle);
   }
-  ++misses_;
-  if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) enter_los(cycle);
 }
 
 void BlockModel::outcome_miss(int64_t cycle, bool at_hold_end) {

@@ -143,6 +143,7 @@ class BlockModel {
 
   // Predicted register value; mask marks the bits the model is sure of
   bool expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) const;
+  void step_read(int64_t delay, int32_t old_value, uint32_t& value, uint32_t& mask) const;
 
   // Observations
   unsigned state() const { return state_; }
@@ -338,6 +339,15 @@ class BlockModel {
   int64_t w_eff_ = 0;
   int64_t arrival_ = 0;
   int32_t phase_err_ = 0;
+
+  // PHASE_ERR and ARRIVAL before the last phase step from step mode, and its report span
+  struct StepReads {
+    int32_t phase_err = 0;
+    int32_t arrival = 0;
+    int64_t report_lo = -1000;
+    int64_t report_hi = -1000;
+  };
+  StepReads step_reads_;
   ServoState servo_;
   int64_t lock_cycle_ = -1;
   int64_t los_cycle_ = -1;
