@@ -713,10 +713,11 @@ phase sits at its target. Whether a plan places the active phases at their
 targets at once or re-spreads them (section 8.3) is decided by the state in
 the cycle in which the plan's record arrives, 4 cycles after the one that the
 reference commit point ends. A plan made in ACQUIRE, while the block is not
-locked, or after a plan with N = 0 places them at their targets. A plan made
-while the block is locked outside ACQUIRE re-spreads a change of N, also a
-change taken in ACQUIRE from the frame that locks the block, so that no offset
-jumps once gates may run.
+locked, or after a plan with N = 0 places them at their targets at once, added
+phases included, without the wait D of section 8.3. A plan made while the
+block is locked outside ACQUIRE re-spreads a change of N, also a change taken
+in ACQUIRE from the frame that locks the block, so that no offset jumps once
+gates may run.
 
 The phases and offsets of period k + 1 are planned at the reference commit
 point of Z(k) (section 7.2) from the N in force there, or from the N that the
