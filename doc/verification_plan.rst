@@ -378,7 +378,7 @@ shipped build all of them failed, mostly where the model and the RTL differ on
 points that the specification left open, and after the later changes of the
 test and the model seeds 5 and 6 of soak_single and seed 2 of soak_chain2
 pass. The known issues list the first failure of each CI seed and sum up the
-other seeds. At NPH = 1 with FINE_W = 4, seeds 1 to 3 of soak_chain2 passed.
+other seeds, also those of the two other builds.
 
 4 Targets
 =========
