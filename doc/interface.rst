@@ -722,11 +722,14 @@ gates may run.
 The phases and offsets of period k + 1 are planned at the reference commit
 point of Z(k) (section 7.2) from the N in force there, or from the N that the
 boundary at Z(k + 1) applies (section 8.2). A count taken after that commit
-point, as from a frame accepted in ACQUIRE, applies from the next plan.
-PHASE_STATUS.ACTIVE shows the phases that the last plan runs, from the cycle
-12 cycles after the one that the commit point ends, that is 36 cycles before
-the cycle that holds Z(k). Added phases of a re-spread appear in it from the
-plan of the period in which they start (section 8.3).
+point, as from a frame accepted in ACQUIRE, applies from the next plan. The
+plan runs phase i when g < N for that N, except that in a re-spread an added
+phase runs only from the period k_a + D in which it starts (section 8.3),
+while a shed phase leaves at k_a. PHASE_STATUS.ACTIVE shows the phases that
+the last plan runs, in every state, from the cycle 12 cycles after the one
+that the commit point ends, that is 36 cycles before the cycle that holds
+Z(k), until the same cycle of the next plan. Whether a phase has gates running
+is shown in PHASE_STATUS.RUNNING (section 10.3).
 
 8.2 Phase-count commands
 ------------------------
@@ -1171,7 +1174,7 @@ bit), WC (any write clears the register, whatever ``pstrb_i`` holds) and W1S
 ``paddr_i`` in the access phase. P_NOM_FRAC reads the value last written to it,
 which takes effect with the next P_NOM_INT write. Signed fields narrower than
 32 bits read with 0 in the bits above them. PHASE_STATUS.ACTIVE shows the
-phases active in the next reference period.
+phases that the planner's last plan runs (section 8.1).
 
 13.2 Map
 --------
