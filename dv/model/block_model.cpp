@@ -1057,7 +1057,7 @@ void BlockModel::no_update(int64_t cycle, bool at_hold_end) {
   // The count includes the outcome that leaves TRACK, so a limit of 1 goes to LOS without HOLDOVER
   ++misses_;
   if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) {
-    enter_los(cycle);
+    enter_los(cycle, at_hold_end);
     return;
   }
   if (state_ == kTrack) {
@@ -1089,7 +1089,7 @@ void BlockModel::outcome_miss(int64_t cycle, bool at_hold_end) {
       stepped_ = false;
       next_window_k_ = -1;
     }
-    if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) enter_los(cycle);
+    if (misses_ >= std::max<uint32_t>(1, regs_.at(reg::kHoldover))) enter_los(cycle, at_hold_end);
     return;
   }
   no_update(cycle, at_hold_end);
@@ -1118,7 +1118,9 @@ void BlockModel::end_window(int64_t cycle, int outcome) {
   window_start_ = cycle;
 }
 
-void BlockModel::enter_los(int64_t cycle) {
+// Gates are forced off by c + LOS_OFF_CYCLES, with c the hold end after a miss
+// without a frame and R + 2 after a report, R within the report span (section 11)
+void BlockModel::enter_los(int64_t cycle, bool at_hold_end) {
   state_ = kLos;
   locked_ = false;
   freq_settled_ = false;
@@ -1127,7 +1129,8 @@ void BlockModel::enter_los(int64_t cycle) {
   raise(kEvLos, cycle);
   window_active_ = false;
   next_window_k_ = -1;
-  for (unsigned i = 0; i < nph_; ++i) force_off(i, cycle, kLosOff);
+  const int64_t slack = at_hold_end ? kLosOff : kReportSlack + 2 + kLosOff;
+  for (unsigned i = 0; i < nph_; ++i) force_off(i, cycle, slack);
 }
 
 void BlockModel::enter_off(int64_t cycle) {

@@ -263,7 +263,7 @@ class BlockModel {
   void end_window(int64_t cycle, int outcome);
   bool window_waits() const;
   void no_update(int64_t cycle, bool at_hold_end = false);
-  void enter_los(int64_t cycle);
+  void enter_los(int64_t cycle, bool at_hold_end = false);
   void enter_off(int64_t cycle);
   void raise(unsigned ev, int64_t cycle);
   void count(unsigned idx);
