@@ -359,11 +359,19 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
       step_read(11, step_reads_.arrival, value, mask);
       return true;
     case reg::kPhaseStatus: {
-      // The next reference period is ambiguous between a commit point and its valley
+      // ACTIVE shows the last plan from 12 cycles after its commit point (section 8.1). A read
+      // within two cycles of that switch is left unchecked, because the read's access cycle
+      // lies a cycle or two before the model's current cycle.
       const uint32_t latest = valleys_.back().active;
+      const uint32_t before = last_index() - 1 >= base_ ? valley(last_index() - 1).active : latest;
+      const int64_t shown = last_commit_cycle_ + kActiveAfterCommit;
       uint32_t unsure = 0;
-      for (int64_t k = std::max(base_, next_occur_ - 1); k <= last_index(); ++k) unsure |= valley(k).active ^ latest;
-      value = latest | (fault_in_ << 16);
+      uint32_t active = latest;
+      if (last_commit_cycle_ >= 0 && now_ < shown + 2) {
+        active = before;
+        if (now_ >= shown - 2) unsure = latest ^ before;
+      }
+      value = active | (fault_in_ << 16);
       mask = 0x00FF00FF & ~unsure;
       return true;
     }
@@ -786,7 +794,6 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   misses_ = 0;
   if (state_ == kLos) state_ = kAcquire;
   n_ = f.n_active;
-  place_active();
   arm_command(f, cycle);
 
   // Windows from the next boundary on
@@ -851,7 +858,6 @@ void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
   misses_ = 0;
   phase_err_ = r.e_full;
   n_ = f.n_active;
-  place_active();
   arm_command(f, cycle);
   if (frequency) {
     // I grows by D/(2M), the drift of two frames, through R(M) = round(2^(17 + L_M) / M)
@@ -915,7 +921,6 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   // Phase count, against the N recorded at the window's latched boundary (section 8.2)
   if (state_ == kAcquire) {
     n_ = f.n_active;
-    place_active();
   } else if (locked_) {
     for (const auto& r : n_records_) {
       if (r.first == window_k_ && r.second != f.n_active) {
@@ -1207,19 +1212,6 @@ void BlockModel::change_n(unsigned n_new, int64_t k, int64_t cycle) {
   (void)k;
   (void)cycle;
   n_ = n_new;
-  place_active();
-}
-
-// Before lock every active phase sits at its target, so a new N shows at once
-// in the periods not yet begun (PHASE_STATUS.ACTIVE, sections 8.1 and 13.1)
-void BlockModel::place_active() {
-  if (state_ != kAcquire && locked_) return;
-  const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
-  uint32_t active = 0;
-  for (unsigned i = 0; i < nph_; ++i) {
-    if (base + i < n_) active |= 1u << i;
-  }
-  for (int64_t k = std::max(next_occur_, base_); k <= last_index(); ++k) valley(k).active = active;
 }
 
 // Count changes due at the boundary with sequence seq, in the order they apply

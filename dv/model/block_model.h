@@ -32,6 +32,7 @@ constexpr int64_t kDecideAfterHold = 1;    // D = C + RX_HOLD + 1 without a lead
 constexpr int64_t kWordAcquire = 18;       // acquire update and frequency step, D + 18
 constexpr int64_t kWordTrack = 17;
 constexpr int64_t kWordHold = 4;
+constexpr int64_t kActiveAfterCommit = 12;  // PHASE_STATUS.ACTIVE follows a plan from here
 constexpr int64_t kFaultOff = 6;
 constexpr int64_t kLosOff = 4;
 
@@ -273,7 +274,6 @@ class BlockModel {
   void arm_command(const Frame& f, int64_t cycle);
   void boundary_commands(int64_t k, int64_t cycle);
   void change_n(unsigned n_new, int64_t k, int64_t cycle);
-  void place_active();
   std::vector<unsigned> changes_due(unsigned seq) const;
   void plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64_t cycle);
   int64_t target_offset(unsigned phase, int64_t t_ref, unsigned n) const;
