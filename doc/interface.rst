@@ -655,7 +655,10 @@ commit point. It is the index of Z(k) plus one, or 0 when that sum is M or
 more. A FRAME write therefore applies from the next commit point, and when the
 index has already reached the new M, the next valley is a frame boundary. In
 OFF the staged period word is P_NOM (section 6.1), so a P_NOM write in OFF
-applies from the first reference commit point after it.
+applies from the first reference commit point after it. The staged word is
+P_NOM from the cycle after the write that clears CTRL.EN, and a servo job in
+flight then is abandoned without staging its word, so every reference commit
+point from that cycle on takes P_NOM.
 
 7.2 Commit points
 -----------------
