@@ -1149,7 +1149,11 @@ void BlockModel::enter_off(int64_t cycle) {
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_.period = p_nom;
   y_log_.push_back({cycle, 0});
-  stage(cycle, cycle + 4, p_nom);
+
+  // From the cycle after the write that clears CTRL.EN every commit point takes
+  // P_NOM, and a servo job in flight stages nothing (section 7.1)
+  pending_stage_.clear();
+  stage(cycle, cycle, p_nom);
   for (unsigned i = 0; i < nph_; ++i) force_off(i, cycle, 4);
 }
 
