@@ -36,15 +36,6 @@ module vp_master_time
   localparam int unsigned STEP_W = $clog2(LONG_W + 1);
   localparam int unsigned LOW_W = RESULT_W / 2;
 
-  // The shift-add would leave the top two bits of a PROD_W register equal,
-  // so the register is one bit narrower. Above the low half of the dropped
-  // product only HIGH_W bits then differ from its sign.
-  localparam int unsigned PROD_Q_W = PROD_W - 1;
-  localparam int unsigned HIGH_W = PROD_Q_W - DROP - LOW_W;
-
-  // Long operand flag of every port number
-  localparam logic [(1<<PORT_W)-1:0] LONG_PORTS = (1 << PORT_W)'(LONG);
-
   localparam logic [STEP_W-1:0] SHORT_LAST = STEP_W'(SHORT_W - 1);
   localparam logic [STEP_W-1:0] LONG_LAST = STEP_W'(LONG_W - 1);
 
@@ -56,6 +47,7 @@ module vp_master_time
     logic              busy;
     logic              align;
     logic              final_step;
+    logic              long_op;
     logic [PORT_W-1:0] owner;
     logic [STEP_W-1:0] step;
     logic [PORTS-1:0]  done;
@@ -65,46 +57,41 @@ module vp_master_time
   // Signals
   // ===========================================================================
 
-  ctl_t                                   ctl_d;
-  ctl_t                                   ctl_q;
-  logic                                   gate_en;
-  logic                                   clk_gated;
+  ctl_t                                         ctl_d;
+  ctl_t                                         ctl_q;
+  logic                                         gate_en;
+  logic                                         clk_gated;
 
-  logic        [   PORTS-1:0]             req;
-  logic        [   PORTS-1:0][LONG_W-1:0] x;
-  logic        [   PORTS-1:0][FREQ_W-1:0] y;
-  mt_result_t  [   PORTS-1:0]             offset;
-  logic        [   PORTS-1:0]             ready;
-  logic                                   any_ready;
-  logic        [   PORTS-1:0]             grant;
-  logic                                   start;
-  logic        [  PORT_W-1:0]             start_port;
-  logic                                   long_op;
-  logic                                   last_step;
-  logic                                   multiply;
+  logic        [         PORTS-1:0]             req;
+  logic        [         PORTS-1:0][LONG_W-1:0] x;
+  logic        [         PORTS-1:0][FREQ_W-1:0] y;
+  mt_result_t  [         PORTS-1:0]             offset;
+  logic        [         PORTS-1:0]             free;
+  logic        [         PORTS-1:0]             grant;
+  logic                                         start;
+  logic        [        PORT_W-1:0]             start_port;
+  logic                                         last_step;
+  logic                                         multiply;
 
   // Operands and product, in data flops without reset that every job loads
-  logic        [  LONG_W-1:0]             x_q;
-  logic signed [  FREQ_W-1:0]             y_q;
-  mt_result_t                             base_q;
-  logic                                   base_carry_q;
-  logic        [   LOW_W-1:0]             low_q;
-  logic                                   carry_q;
-  logic signed [  HIGH_W-1:0]             high_inv_q;
-  mt_result_t                             dropped;
-  mt_result_t                             offset_owner;
-  logic        [     LOW_W:0]             base_low_sum;
-  logic        [     LOW_W:0]             low_sum;
-  logic        [PROD_Q_W-1:0]             prod_q;
-  mt_result_t                             result_q;
+  logic        [        LONG_W-1:0]             x_q;
+  logic signed [        FREQ_W-1:0]             y_q;
+  mt_result_t                                   offset_q;
+  mt_result_t                                   base_q;
+  logic        [         LOW_W-1:0]             low_q;
+  logic                                         carry_q;
+  logic        [RESULT_W-LOW_W-1:0]             high_inv_q;
+  mt_result_t                                   dropped;
+  logic        [           LOW_W:0]             low_sum;
+  logic        [        PROD_W-1:0]             prod_q;
+  mt_result_t                                   result_q;
 
-  logic signed [   ACC_W-2:0]             acc_top;
-  logic signed [   ACC_W-1:0]             acc_next;
-  logic signed [  PROD_W-1:0]             product;
-  logic signed [RESULT_W-1:0]             scaled;
-  logic signed [  PROD_W-1:0]             short_product;
-  logic signed [  PROD_W-1:0]             long_product;
-  mt_result_t                             result_d;
+  logic signed [         ACC_W-1:0]             acc_next;
+  logic signed [        PROD_W-1:0]             product;
+  logic signed [      RESULT_W-1:0]             scaled;
+  logic signed [        PROD_W-1:0]             short_product;
+  logic signed [        PROD_W-1:0]             long_product;
+  mt_result_t                                   result_d;
 
   // ===========================================================================
   // Grant
@@ -118,88 +105,67 @@ module vp_master_time
       x[p]      = req_i[p].x;
       y[p]      = req_i[p].y;
       offset[p] = req_i[p].offset;
-      ready[p]  = req[p] && !ctl_q.done[p] && !(ctl_q.busy && (ctl_q.owner == PORT_W'(p)));
+      free[p]   = !ctl_q.busy || ctl_q.final_step || (PORT_W'(p) < ctl_q.owner);
     end
   end
 
-  // The first ready port is chosen without regard to the running job. The
-  // ports that may start form a prefix, so if that port may not start, no
-  // port may, and the operand select stays off the path from the control.
   always_comb begin
-    any_ready  = 1'b0;
+    grant      = '0;
     start_port = '0;
     for (int p = PORTS - 1; p >= 0; p--) begin
-      if (ready[p]) begin
-        any_ready  = 1'b1;
+      if (req[p] && free[p] && !ctl_q.done[p] && !(ctl_q.busy && (ctl_q.owner == PORT_W'(p)))) begin
+        grant      = '0;
+        grant[p]   = 1'b1;
         start_port = PORT_W'(p);
       end
     end
   end
 
-  assign start = any_ready && (!ctl_q.busy || ctl_q.final_step || (start_port < ctl_q.owner));
-
-  always_comb begin
-    grant             = '0;
-    grant[start_port] = start;
-  end
+  assign start = |grant;
 
   assign multiply = ctl_q.busy && !ctl_q.align && !ctl_q.final_step;
-  assign long_op = LONG_PORTS[ctl_q.owner];
-  assign last_step = ctl_q.step == (long_op ? LONG_LAST : SHORT_LAST);
+  assign last_step = ctl_q.step == (ctl_q.long_op ? LONG_LAST : SHORT_LAST);
 
   // ===========================================================================
   // Shift-add product, low bit of the operand first
   // ===========================================================================
 
-  assign acc_top = prod_q[PROD_Q_W-1-:ACC_W-1];
-  assign acc_next = ACC_W'(acc_top) + (prod_q[0] ? ACC_W'(y_q) : ACC_W'(0));
+  assign acc_next = $signed(prod_q[PROD_W-1-:ACC_W]) + (prod_q[0] ? ACC_W'(y_q) : ACC_W'(0));
 
   // A short operand leaves its product in the top bits
-  assign product = long_op ? long_product : short_product;
+  assign product = ctl_q.long_op ? long_product : short_product;
 
   // ===========================================================================
   // Result: x scaled to correction units, minus the rounded product, plus offset
   // ===========================================================================
 
-  // The scaled operand and the owner's offset are added in the first two
-  // steps, low half first. The offset is read from the request rather than
-  // stored, because every client holds a constant offset for as long as its
-  // request is up, and the split leaves time for the client's offset logic.
-  // The rounded product is then subtracted over two cycles in the same way,
-  // because one adder of the full width does not fit a cycle after the
-  // alignment select.
+  // The scaled operand and the offset are added in the first step. The rounded
+  // product is then subtracted over two cycles, low half first, because one
+  // adder of the full width does not fit a cycle after the alignment select.
   assign scaled = RESULT_W'({x_q, {CORR_SHIFT{1'b0}}});
-  assign short_product = PROD_W'($signed(prod_q[PROD_Q_W-1-:SHORT_PROD_W-1]));
-  assign long_product = PROD_W'($signed(prod_q));
+  assign short_product = PROD_W'($signed(prod_q[PROD_W-1-:SHORT_PROD_W]));
+  assign long_product = $signed(prod_q);
   assign dropped = RESULT_W'(product >>> DROP);
-  assign offset_owner = offset[ctl_q.owner];
-  assign base_low_sum = {1'b0, scaled[LOW_W-1:0]} + {1'b0, offset_owner[LOW_W-1:0]};
   assign low_sum = {1'b0, base_q[LOW_W-1:0]} + {1'b0, ~dropped[LOW_W-1:0]} +
       (LOW_W + 1)'(!product[DROP-1]);
-  assign result_d = {
-    base_q[RESULT_W-1:LOW_W] + (RESULT_W - LOW_W)'(high_inv_q) + (RESULT_W - LOW_W)'(carry_q), low_q
-  };
+  assign result_d = {base_q[RESULT_W-1:LOW_W] + high_inv_q + (RESULT_W - LOW_W)'(carry_q), low_q};
 
   always_ff @(posedge clk_gated) begin
     if (start) begin
-      x_q    <= x[start_port];
-      y_q    <= y[start_port];
-      prod_q <= PROD_Q_W'(x[start_port]);
+      x_q      <= x[start_port];
+      y_q      <= y[start_port];
+      offset_q <= offset[start_port];
+      prod_q   <= PROD_W'(x[start_port]);
     end else if (multiply) begin
-      prod_q <= {acc_next, prod_q[LONG_W-1:1]};
+      prod_q <= {acc_next[ACC_W-1], acc_next, prod_q[LONG_W-1:1]};
     end
     if (multiply && (ctl_q.step == '0)) begin
-      base_q[LOW_W-1:0] <= base_low_sum[LOW_W-1:0];
-      base_carry_q      <= base_low_sum[LOW_W];
-    end
-    if (multiply && (ctl_q.step == STEP_W'(1))) begin
-      base_q[RESULT_W-1:LOW_W] <= scaled[RESULT_W-1:LOW_W] + offset_owner[RESULT_W-1:LOW_W] +
-          (RESULT_W - LOW_W)'(base_carry_q);
+      base_q <= scaled + offset_q;
     end
     if (ctl_q.align) begin
       low_q      <= low_sum[LOW_W-1:0];
       carry_q    <= low_sum[LOW_W];
-      high_inv_q <= ~dropped[LOW_W+:HIGH_W];
+      high_inv_q <= ~dropped[RESULT_W-1:LOW_W];
     end
     if (ctl_q.final_step) begin
       result_q <= result_d;
@@ -232,14 +198,24 @@ module vp_master_time
       ctl_d.busy       = 1'b1;
       ctl_d.align      = 1'b0;
       ctl_d.final_step = 1'b0;
+      ctl_d.long_op    = LONG[start_port];
       ctl_d.owner      = start_port;
       ctl_d.step       = '0;
     end
   end
 
-  localparam int unsigned CTL_W = $bits(ctl_t);
-  localparam int unsigned GATED_FLOPS = CTL_W + LONG_W + FREQ_W + 2 * RESULT_W + 1 + LOW_W + 1 +
-      HIGH_W + PROD_Q_W;
+  // Flops that synthesis keeps behind the gate. ctl_q.long_op is merged into
+  // a decode of ctl_q.owner. The product's top two bits stay equal, so one is
+  // merged, and only HIGH_KEPT bits above the low half of the dropped product
+  // differ from its sign. The offsets of the three clients are half a fine
+  // step, shifted left by LOG2 at most for the requester, so OFFSET_KEPT bits
+  // of offset_q are not sign copies.
+  localparam int unsigned CTL_KEPT = $bits(ctl_t) - 1;
+  localparam int unsigned HIGH_KEPT = PROD_W - 1 - DROP - LOW_W;
+  localparam int unsigned OFFSET_KEPT = CORR_SHIFT + 8;
+  localparam int unsigned PROD_KEPT = PROD_W - 1;
+  localparam int unsigned GATED_FLOPS = CTL_KEPT + LONG_W + FREQ_W + 2 * RESULT_W + LOW_W + 1 +
+      HIGH_KEPT + OFFSET_KEPT + PROD_KEPT;
 
   assign gate_en = ctl_q.busy || (|req) || (|ctl_q.done);
 
@@ -274,28 +250,12 @@ module vp_master_time
 
 `ifndef VP_NO_SVA
   logic                     abandon;
-  mt_result_t               offset_start_q;
-  logic signed [HIGH_W-1:0] high_low;
-  logic                     offset_held;
-  logic                     high_fits;
   logic                     product_exact;
   logic signed [PROD_W-1:0] expected;
 
   assign abandon = start && ctl_q.busy && !ctl_q.final_step;
   assign expected = PROD_W'($signed({1'b0, x_q}) * y_q);
   assign product_exact = (product == expected);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offset_start_q <= '0;
-    end else if (start) begin
-      offset_start_q <= offset[start_port];
-    end
-  end
-
-  assign offset_held = (offset_owner == offset_start_q);
-  assign high_low = dropped[LOW_W+:HIGH_W];
-  assign high_fits = (dropped[RESULT_W-1:LOW_W] == (RESULT_W - LOW_W)'(high_low));
 `endif
 
   `VP_ASSERT_KNOWN(GrantKnown_A, grant, clk_i, rst_ni)
@@ -306,8 +266,6 @@ module vp_master_time
   `VP_ASSERT(ShortFits_A, start && !LONG[start_port] |-> (x[start_port][LONG_W-1:SHORT_W] == '0),
              clk_i, rst_ni)
   `VP_ASSERT(ProductExact_A, ctl_q.align |-> product_exact, clk_i, rst_ni)
-  `VP_ASSERT(OffsetHeld_A, multiply && (ctl_q.step <= STEP_W'(1)) |-> offset_held, clk_i, rst_ni)
-  `VP_ASSERT(HighFits_A, ctl_q.align |-> high_fits, clk_i, rst_ni)
   `VP_ASSERT(OnlyLastAbandoned_A, abandon |-> ctl_q.owner == PORT_W'(PORTS - 1), clk_i, rst_ni)
   `VP_ASSERT(GateHolds_A, !gate_en |-> ctl_d == ctl_q, clk_i, rst_ni)
   `VP_COVER(Abandoned_C, abandon, clk_i, rst_ni)
