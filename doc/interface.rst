@@ -1392,7 +1392,7 @@ The fixed latencies and the programming limits are collected below.
    REF_LEAD                48        reference commit point before its valley
    SERVO_MAX_CYCLES        64        window decision to staged period word
    FAULT_OFF_CYCLES        6         fault input rise to forced-off gate ports
-   LOS_OFF_CYCLES          4         end of the LOS window's hold to forced-off gates
+   LOS_OFF_CYCLES          4         cycle before the LOS decision to forced-off gates
    CAL_HOLD_CYCLES         1024      upstream receiver hold after a CAL_RESP or
                                      CAL_FOLLOWS
    ======================  ========  ===================================================

@@ -111,9 +111,11 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Flops with an enabled clock per cycle, outside the carrier counters and link samplers, M = 16 | under 5 % | 2.64 % at NPH = 4, 4.18 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
 | Fault input to gates off | 6 cycles | 3 cycles | sys/fault |
 | Module reset alone in a locked chain | under 200 periods | 128 periods | sys/module_reset_alone |
-| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +10.2 ps (39,636 cells, 8,995 flops, 6,212 µm²) | make synth |
-| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +123.8 / +461.9 ps, hold +40.6 / +9.1 ps | make pnr |
-| Router DRC violations, unrouted nets | 0 | 0, 0 (43,999 cells, 6,583 µm² in a 12,392 µm² core) | make pnr |
+| Two-module chain at M·T = 2,160 / 2,048 cycles, the least a chain allows | under 200 periods, 250 ps RMS, 1 ns peak, no forwarded frame delayed | 183 / 174 periods, module 2 at 131 / 140 ps RMS, 541 / 631 ps peak, every frame launched 958 to 960 cycles after its leading edge | sys/chain_2m_m9, sys/chain_2_mt2048 |
+| Module below enabled after a failed first run | CORR_VALID clear until a run is done, repeat after 64 frames | clear on all 77 frames before the run, repeat on the 64th frame, done 1,040 periods after the enable | sys/cal_below_late |
+| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +9.6 ps (39,579 cells, 8,994 flops, 6,208 µm²) | make synth |
+| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +160.0 / +483.1 ps, hold +44.2 / +9.9 ps | make pnr |
+| Router DRC violations, unrouted nets | 0 | 0, 0 (44,118 cells, 6,603 µm² in a 12,386 µm² core) | make pnr |
 | Routed netlist against the RTL | equal | proved | make equiv |
 | Synthesized netlist | passes a lock and pulses test, leaves reset known | sys/pulses passes (1,272 edges), every control output known from the second reset cycle | make gate-sim |
 | Line and branch coverage of the RTL | 90 % | 95.3 % lines, 97.6 % branches | make coverage |
@@ -126,54 +128,65 @@ local phase active and one duty beat per phase per period.
 ## Known issues
 
 Each line gives the issue and its reason. Checks that fail for a listed reason
-are named in `dv/known_issues.txt` and do not fail CI.
+are named in `dv/known_issues.txt` and do not fail CI. Release 1.0 is not
+marked, because the soak tests below still disagree with the reference model
+in cases whose cause is not settled, so the absence of data corruption cannot
+be claimed yet.
 
+- The constrained-random soak tests (sys/soak_single and sys/soak_chain2,
+  seeds 1 to 3) fail against the reference model at the shipped build, and
+  probes at more seeds and at NPH = 1 and 8 fail as well. Every case settled
+  so far was the model behind a rule that the specification now states (the
+  re-step after a miss, FRAME and P_NOM writes, the window-open rule of
+  WIN_REJ, the holdover count, the LOS force cycle, the active count at a
+  boundary, PHASE_STATUS.ACTIVE), and none showed the RTL breaking the
+  specification. Still open: PHASE_ERR one fine step from the model after
+  some disturbances, the start of a phase added next to the lock decision,
+  and the model's active set after a command.
 - Module 4 of the four-module chain at M = 16 tracks at 271 ps RMS against
   250 ps at seed 3 (seeds 1 and 2 give 145 and 224 ps). Its mean offset of
-  −221 ps comes from the hop calibrations of eight exchanges (hop 3 came out
-  143 ps long), whose jitter noise is about 50 ps per hop. More exchanges per
-  run would cost the cold-start budget.
+  about −220 ps is the sum of three calibrated hop errors (+28, +45 and
+  +143 ps), each the mean jitter of the 16 edges of its eight exchanges. More
+  exchanges per run would cost the cold-start budget.
+- At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,075 ps
+  peak against 1 ns, at 220 ps RMS.
 - In the eight-module chain four modules put a valley 1,009 to 1,188 ps from
-  g·T/32 right after the last module locks, against 1 ns. The likely cause is
-  the reset LOCK_THRESH of one coarse step, which lets a module lock with up to
-  2 ns of measured error.
+  g·T/32 right after the last module locks, against 1 ns. A frequency error
+  is left at lock, which the track gains remove over about 20 frames. Tried in
+  copies of the RTL: a lower reset LOCK_THRESH changes nothing, and a lock
+  count that restarts on drift together with the full acquire gains in the
+  first hand-over updates meets 1 ns but moves the last lock from 180 to 236
+  periods against 200, so neither was taken.
 - At 2 MHz with M = 221 (the largest M that the reset window allows there) a
   module locks after 2,033 periods and tracks at 257 ps RMS over the 19 frames
   after lock. The 200-period lock target cannot be met at that M by the
   acquisition sequence, which needs about eight frames.
-- The FLOPS parameters of 10 of the 39 clock gates count more flops than
-  synthesis keeps behind them (8,984 against 8,826 at the shipped build), so
-  the flop count check fails at every build it runs and the enabled-flop share
-  is computed with the larger counts.
-- Three new cover points of the hop calibration and forwarder have not been
-  through a coverage run before this landing (`dv/known_issues.txt`).
+- The master-time unit keeps ten offset flops and a merged control bit that
+  synthesis finds to be sign copies or constant. A version without them
+  could not be related to its RTL by the equivalence check, so the unit is
+  kept as it is and its FLOPS parameter counts only the flops synthesis keeps.
 - The planner's formal proof is bounded at 32 steps and reaches only its
   first plan. The re-spread properties are proved on the planner's target unit
   at NPH = 4, FINE_W = 4, and the rounding of the targets for the phase counts
   2 and 8 only (formal/README.rst). A truncated pulse is checked only by the
   system re-spread tests.
-- Two faults of the chain review have no test yet: a two-module chain at the
-  smallest M·T that the specification allows (a run ends and no SYNC frame is
-  delayed), and a module below enabled after its neighbour's first calibration
-  run has failed.
 - The last module of a chain has no module below, so its calibration runs fail
   and are repeated every 64 frames until software writes a nonzero
   HOP_DEFAULT, with the down receiver on for about 3 % of the time.
-- vp_sync_window.sv holds about 690 lines of logic and vp_mod_edges.sv about
-  610, past the house limit of about 600, and are not split yet.
-- The synthesis margin is thin: +10.2 ps of setup slack at the slow corner
-  with the estimated clock tree (the synthesizer's own estimate is +1.1 ps).
+- A FRAME or P_NOM write in OFF in the middle of a frame makes the first
+  window after the next phase step miss, which costs about two frames of
+  relock (section 5.2 of the specification).
+- The synthesis margin is thin: +9.6 ps of setup slack at the slow corner
+  with the estimated clock tree (the synthesizer's own estimate is +5.2 ps).
   Routing meets timing at both corners with margin, but an RTL change must
   re-run `make synth` and `make pnr`.
-- Found by probes and not yet resolved: the planner's formal input contract
-  fired once in the system build that binds the formal properties (those
-  contracts are not checked there); one track update of the servo on an
-  earlier RTL put the integrator one term off the model and has not been
-  checked again with register checks after every window; the four-module
-  chain tests show hop errors of about +30 ps on average where sys/cal_sweep
-  shows none; the specification gives no fixed cycle from a window decision to
-  the staged period word, so the model can meet a commit point it cannot
-  decide (no run at this landing did).
-- By reasoning, not seen in a run: the modulator's dead-time checker compares
-  wrapped times, so a phase that stays inactive but not forced off for more
-  than 2^31 fine steps (about 140 ms at FINE_W = 5) could trip it.
+- One track update of the servo on an earlier RTL put the integrator one term
+  off the model. The servo's datapath was read for that fault and none was
+  found, and the registers of every module of the chain tests are now compared
+  with the model after every window (sys/chain_4_m16_every in CI) without a
+  mismatch, so the case is not reproduced but not explained either.
+- The model's report cycle is known only within −2 to +16 cycles, the model
+  does not extend a window's hold for a frame flagged CAL_FOLLOWS, and a late
+  FRAME write renumbers a valley but keeps the planned offsets in the model
+  (verification plan). No directed test yet enables the receiver in the middle
+  of a frame or sends a long low-chip run after a code violation.
