@@ -279,8 +279,6 @@ namespace vp {
 // Hop calibration and forwarding
 // =============================================================================
 
-namespace {
-
 // y of a module before and after the servo update nearest a cycle
 std::vector<int32_t> y_near(const Dut& d, int64_t cycle) {
   const auto& log = d.model->y_log();
@@ -299,6 +297,8 @@ std::vector<int32_t> y_near(const Dut& d, int64_t cycle) {
 int64_t to_units(int64_t local, int32_t y, unsigned fw) {
   return local * (int64_t{1} << (7 - fw)) - floor_shift(local * int64_t{y} + (int64_t{1} << (20 + fw)), 21 + fw);
 }
+
+namespace {
 
 int64_t wrap_diff(int64_t a, int64_t b) {
   return static_cast<int32_t>(static_cast<uint32_t>(a) - static_cast<uint32_t>(b));

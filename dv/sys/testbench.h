@@ -148,6 +148,12 @@ struct HopCheck {
 HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& master, int64_t from_fs = 0,
                    unsigned log2 = 3, uint32_t hop_before = 0, bool verbose = true);
 
+// y values a module may have used near a cycle, from its model's servo log
+std::vector<int32_t> y_near(const Dut& d, int64_t cycle);
+
+// Local fine steps to correction units of master time, rounded (section 12.4)
+int64_t to_units(int64_t local, int32_t y, unsigned fw);
+
 // Correction units per femtosecond of master time
 inline double corr_units(const Master& master, double fs) { return fs / (master.cycle_fs() / 128.0); }
 

@@ -26,28 +26,6 @@ uint32_t cal_ctrl(unsigned log2, unsigned retry, unsigned timeout, bool start) {
   return (timeout << 16) | (retry << 4) | (log2 << 1) | (start ? 1u : 0u);
 }
 
-// =============================================================================
-// Hop delay arithmetic of section 12.4
-// =============================================================================
-
-int64_t to_units(int64_t local, int32_t y, unsigned fw) {
-  return local * (int64_t{1} << (7 - fw)) - floor_shift(local * int64_t{y} + (int64_t{1} << (20 + fw)), 21 + fw);
-}
-
-// y values the module may have used near a cycle
-std::vector<int32_t> y_around(const Dut& d, int64_t cycle) {
-  const auto& log = d.model->y_log();
-  const int64_t reach = kServoMax + 8;
-  std::vector<int32_t> out;
-  for (size_t i = 0; i < log.size(); ++i) {
-    if (log[i].first > cycle + reach) break;
-    const bool last_before = i + 1 == log.size() || log[i + 1].first > cycle - reach;
-    if (log[i].first >= cycle - reach || last_before) out.push_back(log[i].second);
-  }
-  if (out.empty()) out.push_back(0);
-  return out;
-}
-
 struct GoodExchange {
   int64_t t1 = 0, t4 = 0;  // requester fine times
   uint32_t turn = 0;
@@ -65,7 +43,7 @@ bool hop_matches(const Dut& d, const std::vector<GoodExchange>& ex, unsigned log
     s_turn += e.turn;
   }
   bool match = false;
-  for (int32_t y : y_around(d, done_cycle)) {
+  for (int32_t y : y_near(d, done_cycle)) {
     const int64_t s_c = to_units(s_rtt, y, fw) + n * (int64_t{1} << (6 - fw));
     const int64_t hop = clamp(floor_shift(s_c - s_turn + n, log2 + 1), 0, 0xFFFFFF);
     if (!match) *predicted = hop;
@@ -820,7 +798,7 @@ void cal_answer_busy(Env& env) {
             'A' + i, static_cast<long long>(wait), static_cast<long long>(due));
       const int64_t turn = lf.launch_fine - q.ts_fine;
       bool turn_ok = false;
-      for (int32_t y : y_around(d, (lf.launch_fine >> fw) - 21)) {
+      for (int32_t y : y_near(d, (lf.launch_fine >> fw) - 21)) {
         turn_ok = turn_ok ||
                   clamp(to_units(turn, y, fw) - (int64_t{1} << (6 - fw)), 0, 0xFFFFFF) == r.frame.corr;
       }
