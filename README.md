@@ -108,7 +108,7 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Phase count 3 to 8, and 2 to 16 then 15 during the re-spread | no collision, pulses within one fine step | 29 and 36 periods, 0 fine steps | sys/respread_3_8, sys/respread_2_16_15 |
 | Receiver front end enabled, M = 16, after calibration | under 15 % | 13.7 % at every module of the four-module chain | sys/chain_4_m16, sys/rx_on_time |
 | Down receiver enabled during and after calibration | none stated | about 20 % during the run, 0 % after | sys/chain_4_m16 |
-| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, M = 16 | under 5 % | 2.64 % at NPH = 4, 4.18 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
+| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, M = 16 | under 5 % | 2.68 % at NPH = 4, 4.23 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
 | Fault input to gates off | 6 cycles | 3 cycles | sys/fault |
 | Module reset alone in a locked chain | under 200 periods | 128 periods | sys/module_reset_alone |
 | Two-module chain at M·T = 2,160 / 2,048 cycles, the least a chain allows | under 200 periods, 250 ps RMS, 1 ns peak, no forwarded frame delayed | 183 / 174 periods, module 2 at 131 / 140 ps RMS, 541 / 631 ps peak, every frame launched 958 to 960 cycles after its leading edge | sys/chain_2m_m9, sys/chain_2_mt2048 |
@@ -118,7 +118,7 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Router DRC violations, unrouted nets | 0 | 0, 0 (44,118 cells, 6,603 µm² in a 12,386 µm² core) | make pnr |
 | Routed netlist against the RTL | equal | proved | make equiv |
 | Synthesized netlist | passes a lock and pulses test, leaves reset known | sys/pulses passes (1,272 edges), every control output known from the second reset cycle | make gate-sim |
-| Line and branch coverage of the RTL | 90 % | 95.3 % lines, 97.6 % branches | make coverage |
+| Line and branch coverage of the RTL | 90 % | 96.1 % lines, 98.1 % branches, 45 of 49 cover points hit and 4 excluded with reasons | make coverage |
 
 The enabled-flop share counts every flop except those named in section 1.3 of
 the specification. A gated flop counts in each cycle in which its gate is
@@ -133,9 +133,10 @@ marked, because the soak tests below still disagree with the reference model
 in cases whose cause is not settled, so the absence of data corruption cannot
 be claimed yet.
 
-- The constrained-random soak tests (sys/soak_single and sys/soak_chain2,
-  seeds 1 to 3) fail against the reference model at the shipped build, and
-  probes at more seeds and at NPH = 1 and 8 fail as well. Every case settled
+- The constrained-random soak tests fail against the reference model at the
+  shipped build (sys/soak_single at seeds 1 to 3, sys/soak_chain2 at seeds 1
+  and 3; seed 2 passes), and probes at more seeds and at NPH = 1 and 8 fail
+  as well. Every case settled
   so far was the model behind a rule that the specification now states (the
   re-step after a miss, FRAME and P_NOM writes, the window-open rule of
   WIN_REJ, the holdover count, the LOS force cycle, the active count at a
