@@ -217,38 +217,41 @@ package vp_pkg;
   // Gain and register fields
   // ===========================================================================
 
+  // Window half-width and growth, in fine steps
+  localparam int unsigned WIN_W = 20;
+
   typedef struct packed {
     logic [5:0]  shift;
     logic [17:0] mant;
   } gain_t;
 
   typedef struct packed {
-    logic        en;
-    logic        gate_en;
-    period_t     p_nom;
-    logic [7:0]  frame_m;
-    logic [19:0] win;
-    logic [19:0] win_grow;
-    logic [15:0] guard;
-    logic [7:0]  holdover_limit;
-    logic [15:0] lock_thresh;
-    logic [3:0]  lock_count;
-    gain_t       kp_acq;
-    gain_t       ki_acq;
-    gain_t       kp_trk;
-    gain_t       ki_trk;
-    logic [30:0] i_max;
-    gain_t       recip;
-    logic [4:0]  phase_base;
-    logic [7:0]  mode;
-    logic [15:0] dt_h;
-    logic [15:0] dt_l;
-    logic [15:0] min_pulse;
-    logic        cal_start;
-    logic [2:0]  cal_log2;
-    logic [3:0]  cal_retry;
-    logic [15:0] cal_timeout;
-    corr_t       hop_default;
+    logic             en;
+    logic             gate_en;
+    period_t          p_nom;
+    logic [7:0]       frame_m;
+    logic [WIN_W-1:0] win;
+    logic [WIN_W-1:0] win_grow;
+    logic [15:0]      guard;
+    logic [7:0]       holdover_limit;
+    logic [15:0]      lock_thresh;
+    logic [3:0]       lock_count;
+    gain_t            kp_acq;
+    gain_t            ki_acq;
+    gain_t            kp_trk;
+    gain_t            ki_trk;
+    logic [30:0]      i_max;
+    gain_t            recip;
+    logic [4:0]       phase_base;
+    logic [7:0]       mode;
+    logic [15:0]      dt_h;
+    logic [15:0]      dt_l;
+    logic [15:0]      min_pulse;
+    logic             cal_start;
+    logic [2:0]       cal_log2;
+    logic [3:0]       cal_retry;
+    logic [15:0]      cal_timeout;
+    corr_t            hop_default;
   } cfg_t;
 
   // ===========================================================================

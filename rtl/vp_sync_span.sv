@@ -60,7 +60,6 @@ module vp_sync_span
   // Widths and constants
   // ===========================================================================
 
-  localparam int unsigned WIN_W = 20;
   localparam int unsigned GUARD_W = 16;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned QUEUE_CNT_W = 2;

@@ -100,7 +100,6 @@ module vp_sync_state
   // Widths and constants
   // ===========================================================================
 
-  localparam int unsigned WIN_W = 20;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned HALF_W = TIME_W / 2;
 
