@@ -62,6 +62,8 @@ struct Expect {
   long        attribute_at = 0;  // reports from here on belong to this frame
   long        earliest     = 0;  // no report before this cycle
   long        deadline     = 0;  // report by this cycle
+  long        report_at    = -1; // exact report cycle of section 4.3, where checked
+  std::vector<long> rises;        // sampled cycles of the rising transitions
   std::vector<Seen> seen;
   std::vector<long> edges;
   bool              busy_mid = false;  // busy_o halfway through the frame
@@ -219,9 +221,12 @@ class Builder {
       size_t last_mid = tr.size() - 1;
       if (tr.back().level == 0 && bits.back() == 0) last_mid = tr.size() - 2;
       e.earliest = tr[last_mid].sample_cycle + 2;
+      e.report_at = tr[last_mid].sample_cycle + 6;
     } else {
       e.earliest = e.lead_sample + 2;
     }
+    for (auto &t : tr)
+      if (t.level == 1) e.rises.push_back(t.sample_cycle);
     double t_end = t0 + chip_fs_ * static_cast<double>(levels.size());
     e.deadline = link_model::cycle_of(t_end) + 2 * link_model::kBitCycles + 4;
 
@@ -379,6 +384,15 @@ static void build_scenario(Builder &b, int fine_w) {
       for (long c = off_from; c < on_at; ++c) en[c] = 0;
       e.attribute_at = on_at;
       e.earliest = on_at;
+
+      // Four cycles after the first rising transition whose sample reaches
+      // the decoder with the enable high
+      for (long r : e.rises) {
+        if (r + 2 >= on_at) {
+          e.report_at = r + 4;
+          break;
+        }
+      }
       e.deadline += 2 * link_model::kBitCycles;
       b.gap(8.0);
       continue;
@@ -588,6 +602,7 @@ int main(int argc, char **argv) {
         if (!s.code_ok) why += "code_ok low; ";
         if (s.crc_ok != want_crc) why += "crc_ok wrong; ";
         if (s.cycle < e.earliest || s.cycle > e.deadline) why += "report time; ";
+        if (s.cycle != e.report_at) why += "report cycle, want " + std::to_string(e.report_at) + "; ";
         if (e.edges.size() != 1) why += "edge_o count " + std::to_string(e.edges.size()) + "; ";
         if (!e.busy_mid) why += "busy_o low mid-frame; ";
         if (!why.empty()) why += "seen " + seen_str(s);
@@ -618,6 +633,8 @@ int main(int argc, char **argv) {
         if (e.seen.size() != 1 || e.seen[0].code_ok) {
           why = "expected 1 report with code_ok low, saw " + std::to_string(e.seen.size());
           for (auto &s : e.seen) why += " [" + seen_str(s) + "]";
+        } else if (e.seen[0].cycle != e.report_at) {
+          why = "report cycle, want " + std::to_string(e.report_at) + ", " + seen_str(e.seen[0]);
         }
         break;
       }
