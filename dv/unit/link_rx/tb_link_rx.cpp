@@ -227,6 +227,7 @@ class Builder {
     }
     for (auto &t : tr)
       if (t.level == 1) e.rises.push_back(t.sample_cycle);
+    if (kind == kCodeBad) e.report_at = fault_report(levels, tr);
     double t_end = t0 + chip_fs_ * static_cast<double>(levels.size());
     e.deadline = link_model::cycle_of(t_end) + 2 * link_model::kBitCycles + 4;
 
@@ -237,6 +238,41 @@ class Builder {
   }
 
   double chip_fs() const { return chip_fs_; }
+
+  // Report cycle of a frame with a code violation or a malformed field, from
+  // the first bit that shows the fault and the mid-bit transitions before it
+  static long fault_report(const std::vector<int> &levels, const std::vector<Transition> &tr) {
+    std::map<size_t, long> at_chip;
+    int level = 0;
+    for (size_t i = 0, k = 0; i <= levels.size() && k < tr.size(); ++i) {
+      int next = i < levels.size() ? levels[i] : 0;
+      if (next != level) {
+        at_chip[i] = tr[k++].sample_cycle;
+        level = next;
+      }
+    }
+    auto chip = [&](size_t i) { return i < levels.size() ? levels[i] : 0; };
+    auto mid = [&](long j) { return j < 0 ? at_chip[0] - 6 : at_chip[2 * static_cast<size_t>(j) + 1]; };
+    auto field = [&](int from, int to) {
+      unsigned v = 0;
+      for (int j = from; j <= to; ++j) v = (v << 1) | static_cast<unsigned>(chip(2 * static_cast<size_t>(j)));
+      return v;
+    };
+    const unsigned preamble[] = {1, 0, 1, 1};
+    for (int j = 0; j < link_model::kSyncBits; ++j) {
+      if (chip(2 * static_cast<size_t>(j)) == chip(2 * static_cast<size_t>(j) + 1)) return mid(j - 1) + 17;
+      bool bad = false;
+      unsigned type = j >= 5 ? field(4, 5) : 0;
+      if (j < 4) bad = static_cast<unsigned>(chip(2 * static_cast<size_t>(j))) != preamble[j];
+      if (j == 5) bad = type == link_model::kReserved;
+      if (j == 21 && type == link_model::kSync) bad = field(16, 21) == 0 || field(16, 21) > 32;
+      if (j == 29 && type == link_model::kSync && field(22, 22))
+        bad = field(24, 29) == 0 || field(24, 29) > 32;
+      if (bad) return mid(j) + 3;
+      if (j + 1 == link_model::frame_bits(static_cast<int>(type))) break;
+    }
+    return -1;
+  }
 
  private:
   int              fine_w_;
@@ -619,6 +655,7 @@ int main(int argc, char **argv) {
         if (!s.ts_ok) why += "ts_ok low; ";
         if (s.ts_ok && s.ts != e.ts) why += "ts wrong; ";
         if (s.cycle < e.earliest || s.cycle > e.deadline) why += "report time; ";
+        if (s.cycle != e.report_at) why += "report cycle, want " + std::to_string(e.report_at) + "; ";
         if (!why.empty()) why += "seen " + seen_str(s);
         break;
       }
