@@ -143,10 +143,11 @@ chain of modules. They are listed below with the targets they measure.
                        200 periods and with the model, both modules under 250 ps RMS
                        and 1 ns peak over 4,000 periods from their lock, then a run
                        of 128 exchanges (LOG2 = 7) checked the same way, and every
-                       forwarded frame launched 958 to 968 cycles after its leading
-                       edge, within 4 cycles of each other. At M·T = 2,048 the master
-                       link is 130 cycles long, which keeps every reference commit
-                       point out of the servo latency that the model leaves open
+                       forwarded frame launched 958 to 960 cycles after the cycle of
+                       its leading edge (sections 4.3 and 12.1). At M·T = 2,048 the
+                       master link is 130 cycles long, which keeps every reference
+                       commit point out of the servo latency that the model leaves
+                       open
    cal_below_late      the module below held in OFF until the first run above has
                        failed (design review C3): RETRY + 1 exchanges with dn_rx_en_o
                        on for TIMEOUT + 1 cycles each, HOP_DELAY still 0, the repeat

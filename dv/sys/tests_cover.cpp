@@ -17,10 +17,10 @@ namespace {
 
 constexpr uint32_t kCalBusy = 1u << 7;
 constexpr uint32_t kCalDoneBit = 1u << 6;
-// A report may trail the frame's last bit by up to nine cycles, and comes one
-// cycle sooner when the sampler takes the leading edge in its own cycle
+// A frame of B bits with its leading edge in cycle n is reported in cycle
+// n + 12·B + k, with k in -1 .. +1 (section 4.3)
 constexpr int64_t kReportEarly = 1;
-constexpr int64_t kReportLatency = 9;
+constexpr int64_t kReportLatency = 1;
 
 uint32_t cal_ctrl(unsigned log2, unsigned retry, unsigned timeout, bool start) {
   return (timeout << 16) | (retry << 4) | (log2 << 1) | (start ? 1u : 0u);

@@ -12,12 +12,11 @@ namespace vp {
 
 namespace {
 
-// A SYNC frame is reported 936 to 945 cycles after the cycle of its leading
-// edge and launched 23 cycles after the report. The sampler can take the edge
-// in its own cycle, one cycle early, so the launch may come one cycle sooner.
-constexpr int64_t kLaunchMin = kSyncBits * kBitCycles + 23 - 1;
-constexpr int64_t kLaunchMax = kLaunchMin + 10;
-constexpr int64_t kResidenceSpread = 4;
+// A SYNC frame is reported 935 to 937 cycles after the cycle of its leading
+// edge (section 4.3) and launched 23 cycles after the report (section 12.1)
+constexpr int64_t kLaunchMin = kSyncBits * kBitCycles - 1 + 23;
+constexpr int64_t kLaunchMax = kSyncBits * kBitCycles + 1 + 23;
+constexpr int64_t kResidenceSpread = kLaunchMax - kLaunchMin;
 
 // Frames launched this close after the end of a run may carry either hop state
 constexpr int64_t kRunEndSlack = 200;
