@@ -260,7 +260,8 @@ TDC report or a CRC mismatch is reported like a complete frame.
    malformed field whose last bit is b                       m_b + 3 (n + 12·b + 9)
    second chip of bit b equal to its first                   m_b + 6 (n + 12·b + 12)
    partial frame after the enable rose                       t + 4, t the cycle of the first
-                                                             rising transition taken
+                                                             rising transition with the
+                                                             enable high in cycle t + 2
    ========================================================  ===============================
 
 A frame of B bits decoded to its end is therefore reported in cycle
