@@ -95,6 +95,30 @@ chain of modules. They are listed below with the targets they measure.
    crc_error           a CRC error on a clean edge is rejected and counted, and no
                        correction is applied
    code_violation      a code violation is rejected and counted
+   link_enable_mid     the receiver enabled inside a frame, with the line delivered
+                       in the preamble, the payload and the CRC, by CTRL.EN from OFF
+                       and by the window in TRACK with the frame moved ahead of it:
+                       one CODE_ERR and no other error, no capture, step or
+                       forwarding, a miss and HOLDOVER in TRACK, and the next frame
+                       takes the phase step or is accepted, and is forwarded. Then
+                       CTRL.EN cleared inside a frame: no report, no forwarding, and
+                       the block locks again
+   link_long_runs      a violating chip pair followed by a run of one level far
+                       longer than a frame gap (100 and 150 high chips, 200 low chips,
+                       40 high chips from bit 70), ending 24 or 30 cycles before a
+                       frame of the master in ACQUIRE: one CODE_ERR, and the master's
+                       frame takes the phase step and is the only one forwarded. In
+                       TRACK a violation at bit 30 followed by high chips to the
+                       frame's end, or by a low line: one CODE_ERR, a miss,
+                       up_rx_en_o low before the line returns low, the next frame
+                       accepted
+   link_dn_reject      responses on dn_rx_i with a CRC mismatch, a code violation in
+                       bit 20 or no TDC report end their exchange in their report
+                       cycle of section 4.3 within one cycle, a response still on the
+                       line at the timeout ends it in L + TIMEOUT + 1, RETRY + 1
+                       failed exchanges fail the run with HOP_DELAY unchanged, a good
+                       response then gives HOP_DELAY as section 12.4, and no rejected
+                       response raises or counts an error
    seq_jump            SEQ_JUMP, its counter and the dropped command
    tdc_wrap            TDC codes at the coarse wrap, sampler early and late, timestamp
                        to one fine step
@@ -181,6 +205,12 @@ chain of modules. They are listed below with the targets they measure.
                        in the event's cycle the frame is captured and EVENT.CAP stays
                        set, and the counter reads 1. Earlier and later writes act in
                        their order
+   version             VERSION read after reset, locked and after a reset in traffic
+                       without PSLVERR, equal to VP_VERSION_MAJOR and
+                       VP_VERSION_MINOR of the C header and to the release in the
+                       register table of the specification, which the test reads
+                       from the document itself. Writes with any strobes are ignored
+                       without error, and 0x0E8 and 0x0F8 stay outside the map
    window_late         GUARD of 640 cycles at 1 MHz breaks the window rule of section
                        16: the enable rises when the prediction is known, no sooner
                        than the window start of the model and at least T + 16 cycles
@@ -237,7 +267,7 @@ chain of modules. They are listed below with the targets they measure.
    ==================  ================================================================
 
 Most tests compare a module's registers with the reference model after each
-window outcome. In the chain tests a module is compared 160 cycles after each
+window outcome. The three link tests do so after each case. In the chain tests a module is compared 160 cycles after each
 of its own window outcomes, steps and state changes, and again 3.5 periods
 later, when the staged period word is in force, so that no module's window is
 skipped while another module is read. chain_4_m16_every does this from enable

@@ -16,6 +16,7 @@ tests_power.cpp
 tests_cal.cpp
 tests_review.cpp
 tests_cover.cpp
+tests_link_edge.cpp
 tests_chain4.cpp
 tests_chain8.cpp
 tests_range.cpp

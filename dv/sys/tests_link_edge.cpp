@@ -1,0 +1,740 @@
+// =============================================================================
+// tests_link_edge.cpp : link receiver corner cases at the top level
+// =============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <memory>
+#include <vector>
+
+#include "testbench.h"
+
+namespace vp {
+
+namespace {
+
+constexpr uint32_t kStepped = 1u << 4;
+constexpr uint32_t kRxErrors = (1u << kEvCrcErr) | (1u << kEvCodeErr) | (1u << kEvTdcMiss);
+constexpr int64_t kSyncCycles = kSyncBits * kBitCycles;
+
+// A forwarded SYNC frame has left dn_tx_o by then (section 12.1)
+constexpr int64_t kForwardedBy = 2 * kSyncCycles + 200;
+
+// =============================================================================
+// Counters, forwarded frames and injected chips
+// =============================================================================
+
+struct Counts {
+  uint32_t miss = 0, crc = 0, code = 0, winrej = 0, seqjump = 0, tdcmiss = 0;
+};
+
+Counts counts(Env& env, Dut& d) {
+  Counts c;
+  c.miss = env.read(d, reg::kMissCnt);
+  c.crc = env.read(d, reg::kCrcCnt);
+  c.code = env.read(d, reg::kCodeCnt);
+  c.winrej = env.read(d, reg::kWinRejCnt);
+  c.seqjump = env.read(d, reg::kSeqJumpCnt);
+  c.tdcmiss = env.read(d, reg::kTdcMissCnt);
+  return c;
+}
+
+void clear_counts(Env& env, Dut& d) {
+  for (uint32_t a : {reg::kMissCnt, reg::kCrcCnt, reg::kCodeCnt, reg::kWinRejCnt, reg::kSeqJumpCnt,
+                     reg::kTdcMissCnt}) {
+    env.write(d, a, 0);
+  }
+  env.write(d, reg::kEvent, 0x3FFFF);
+}
+
+// Down line of a single module, read by the test
+Line& attach_down(Env& env, Dut& d) {
+  env.lines.push_back(std::make_unique<Line>());
+  Line& down = *env.lines.back();
+  env.ports.push_back(std::make_unique<TxPort>());
+  TxPort& port = *env.ports.back();
+  port.line = &down;
+  d.dn_tx_port = &port;
+  return down;
+}
+
+// SYNC frames with a sequence launched on the down line from a frame index on
+unsigned forwarded(const Line& down, size_t from, unsigned seq) {
+  unsigned n = 0;
+  for (size_t i = from; i < down.frames.size(); ++i) {
+    const LinkFrame& lf = down.frames[i];
+    if (!lf.launched || !lf.complete) continue;
+    const Decoded q = decode_chips(*lf.chips, true, false);
+    if (q.cls == kRxOk && q.frame.type == kSync && q.frame.seq == seq) ++n;
+  }
+  return n;
+}
+
+// Every SYNC frame launched on the down line from a frame index on
+unsigned forwarded_all(const Line& down, size_t from) {
+  unsigned n = 0;
+  for (size_t i = from; i < down.frames.size(); ++i) {
+    const LinkFrame& lf = down.frames[i];
+    if (!lf.launched || !lf.complete) continue;
+    const Decoded q = decode_chips(*lf.chips, true, false);
+    if (q.cls == kRxOk && q.frame.type == kSync) ++n;
+  }
+  return n;
+}
+
+// Frame of a link by its master index, or -1
+int find_frame(const Line& line, unsigned index) {
+  for (size_t i = 0; i < line.frames.size(); ++i) {
+    if (line.frames[i].index == index && line.frames[i].plan.frame.type == kSync) return static_cast<int>(i);
+  }
+  return -1;
+}
+
+// Master frame whose leading edge is at least ahead_fs away, with its nominal
+// leading edge. Frames are generated less than a microsecond ahead.
+unsigned frame_ahead(Env& env, Bench& b, double ahead_fs, double* lead) {
+  unsigned j = b.link->next_frame;
+  while (b.master->frame_zero_fs(j) + b.master->phase_fs + b.link->delay_fs <
+         static_cast<double>(env.now_fs()) + ahead_fs) {
+    ++j;
+  }
+  *lead = b.master->frame_zero_fs(j) + b.master->phase_fs + b.link->delay_fs;
+  return j;
+}
+
+// Raw chips placed on a line; the line returns low after the last chip
+size_t inject_chips(Line& line, const std::vector<uint8_t>& chips, int64_t lead_fs, double cycle_fs) {
+  const int id = static_cast<int>(line.frames.size());
+  std::vector<Transition> add;
+  bool level = false;
+  for (size_t c = 0; c <= chips.size(); ++c) {
+    const bool next = c < chips.size() ? chips[c] != 0 : false;
+    if (next == level) continue;
+    Transition tr;
+    tr.t = lead_fs + std::llround(static_cast<double>(c) * kChipCycles * cycle_fs);
+    tr.level = next;
+    tr.frame = id;
+    add.push_back(tr);
+    level = next;
+  }
+  LinkFrame lf;
+  lf.index = 0x8000u + static_cast<unsigned>(id);
+  lf.plan.frame.type = kReserved;
+  *lf.chips = chips;
+  lf.lead_fs = add.front().t;
+  lf.end_fs = add.back().t;
+  line.frames.push_back(lf);
+  for (const Transition& tr : add) {
+    auto at = std::upper_bound(line.transitions.begin(), line.transitions.end(), tr.t,
+                               [](int64_t t, const Transition& x) { return t < x.t; });
+    line.transitions.insert(at, tr);
+  }
+  return static_cast<size_t>(id);
+}
+
+// Chips of a SYNC frame up to bit, then a chip pair at level, then count chips at level
+std::vector<uint8_t> violation_run(const Frame& f, unsigned bit, bool level, unsigned count) {
+  std::vector<uint8_t> chips = manchester(encode_bits(f));
+  chips.resize(2 * bit);
+  chips.insert(chips.end(), 2 + count, level ? 1 : 0);
+  return chips;
+}
+
+// Front end enable rises, as the edge index at which the harness reads it
+struct RiseLog {
+  std::vector<int64_t> edges;
+  void attach(Dut& d) {
+    d.per_cycle.push_back([this, prev = false](Dut& x) mutable {
+      if (x.rx_en && !prev) edges.push_back(x.edge_index());
+      prev = x.rx_en;
+    });
+  }
+  // Cycles from a leading edge to the moment the front end delivers the line
+  double into(const Dut& d, int64_t lead_fs, int64_t after_fs) const {
+    for (int64_t m : edges) {
+      const double on = static_cast<double>(d.edge_fs(m)) + d.wake_fs;
+      if (on >= static_cast<double>(after_fs)) return (on - static_cast<double>(lead_fs)) / d.cycle_fs();
+    }
+    return -1;
+  }
+};
+
+struct Spot {
+  const char* name;
+  int64_t into;     // cycles into the frame at which the front end delivers the line
+  int64_t lo, hi;   // field bounds in cycles
+};
+
+// The field bounds are those of section 4.2: preamble bits 0 to 3, payload
+// bits 4 to 61, CRC bits 62 to 77
+const Spot kSpots[] = {{"preamble", 24, 0, 48}, {"payload", 400, 48, 744}, {"CRC", 820, 744, kSyncCycles}};
+
+// =============================================================================
+// Receiver enabled inside a frame
+// =============================================================================
+
+// A partial frame is rejected as a code violation (section 4.3): it raises
+// CODE_ERR once and nothing else, is neither accepted nor forwarded, and the
+// next whole frame is taken normally. CTRL.EN set inside a frame covers
+// ACQUIRE, where the enable follows CTRL.EN, and a frame moved ahead of its
+// window covers TRACK, where the enable rises at the window (section 5.2).
+void link_enable_mid(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  b.create();
+  Dut& d = *b.dut;
+  Line& down = attach_down(env, d);
+  Line& up = b.link->line;
+  const double cycle = d.cycle_fs();
+  RiseLog rises;
+  rises.attach(d);
+  b.start();
+
+  auto run_to = [&](double t_fs) {
+    env.run_until([&] { return static_cast<double>(env.now_fs()) >= t_fs; }, static_cast<int64_t>(50 * b.period_fs()));
+  };
+  auto generated = [&](unsigned j) {
+    env.run_until([&] { return find_frame(up, j) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
+    return find_frame(up, j);
+  };
+
+  // CTRL.EN set inside a frame, from OFF
+  unsigned ok = 0;
+  for (const Spot& spot : kSpots) {
+    clear_counts(env, d);
+    const size_t down_from = down.frames.size();
+    double lead_nominal = 0;
+    const unsigned index = frame_ahead(env, b, 2000 * cycle, &lead_nominal);
+    run_to(lead_nominal + static_cast<double>(spot.into) * cycle - d.wake_fs - 3 * cycle);
+    const int64_t write_fs = env.now_fs();
+    b.enable();
+    const int fi = generated(index);
+    if (fi < 0) {
+      report.fail("CTRL.EN in the %s: frame not generated", spot.name);
+      return;
+    }
+    const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
+    const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
+    run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+    const double into = rises.into(d, lead, write_fs);
+    const Counts c = counts(env, d);
+    const uint32_t ev = env.read(d, reg::kEvent);
+    const uint32_t st = b.status();
+    report.info("CTRL.EN in the %s: line delivered %.1f cycles into the frame, events 0x%05x", spot.name, into, ev);
+    CHECK(into >= static_cast<double>(spot.lo) && into < static_cast<double>(spot.hi),
+          "CTRL.EN in the %s: line delivered %.1f cycles into the frame, outside cycles %lld to %lld", spot.name, into,
+          static_cast<long long>(spot.lo), static_cast<long long>(spot.hi));
+    const bool rejected = (ev & kRxErrors) == (1u << kEvCodeErr) && c.code == 1 && c.crc == 0 && c.tdcmiss == 0 &&
+                          c.winrej == 0 && !(ev & (1u << kEvCap)) && !(st & kStepped);
+    CHECK(rejected, "CTRL.EN in the %s: events 0x%05x, CODE_CNT %u, CRC_CNT %u, TDCMISS_CNT %u, WINREJ_CNT %u, "
+          "STATUS 0x%08x (section 4.3: one CODE_ERR, no step)", spot.name, ev, c.code, c.crc, c.tdcmiss, c.winrej, st);
+    const unsigned fwd = forwarded(down, down_from, seq);
+    CHECK(fwd == 0, "CTRL.EN in the %s: the partial frame (seq %u) was forwarded %u times", spot.name, seq, fwd);
+    env.check_registers(d, "after a partial frame");
+
+    // The next whole frame takes the phase step
+    const int fn = generated(index + 1);
+    if (fn < 0) {
+      report.fail("CTRL.EN in the %s: frame after the partial one not found", spot.name);
+      return;
+    }
+    const unsigned seq_next = up.frames[static_cast<size_t>(fn)].plan.frame.seq;
+    const double lead_next = static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs);
+    run_to(lead_next + (kSyncCycles + 160) * cycle);
+    const Counts c2 = counts(env, d);
+    const uint32_t st2 = b.status();
+    const bool taken = (st2 & kStepped) && (st2 & 7) == kAcquire && c2.code == 1 && c2.crc == 0 && c2.tdcmiss == 0;
+    CHECK(taken, "CTRL.EN in the %s: next frame not taken, STATUS 0x%08x, CODE_CNT %u, CRC_CNT %u", spot.name, st2,
+          c2.code, c2.crc);
+    const unsigned bad = env.check_registers(d, "after the next frame");
+    run_to(lead_next + kForwardedBy * cycle);
+    const unsigned fwd_next = forwarded(down, down_from, seq_next);
+    CHECK(fwd_next == 1, "CTRL.EN in the %s: next frame (seq %u) forwarded %u times", spot.name, seq_next, fwd_next);
+    ok += rejected && fwd == 0 && taken && bad == 0 && fwd_next == 1;
+
+    env.write(d, reg::kCtrl, 0);
+    env.run_cycles(d, 200);
+  }
+  report.figure("enable_acquire_cases_passed", ok, "of 3");
+
+  // Locked, then frames moved ahead of their window
+  clear_counts(env, d);
+  b.enable();
+  CHECK(b.wait_lock(300) > 0, "no lock after the partial frames");
+  b.run_frames(4);
+  const uint32_t guard = env.read(d, reg::kGuard);
+  const uint32_t win = env.read(d, reg::kWin);
+  ok = 0;
+  for (const Spot& spot : kSpots) {
+    const size_t down_from = down.frames.size();
+
+    // The window enable rises GUARD cycles before pred - W, and a frame on
+    // time arrives at pred within the tracking error. The master's phase
+    // moves the one frame ahead and is restored once the frame is generated.
+    const double rise_before = static_cast<double>(guard) + std::ceil(static_cast<double>(win) / (1u << d.fine_w));
+    const double shift = (rise_before - 1 - d.wake_fs / cycle + static_cast<double>(spot.into)) * cycle;
+    double lead_nominal = 0;
+    const unsigned edit_index = frame_ahead(env, b, shift + 2000 * cycle, &lead_nominal);
+    run_to(lead_nominal - shift - 1500 * cycle);
+    b.master->phase_fs = -shift;
+    const int fi = generated(edit_index);
+    b.master->phase_fs = 0;
+    if (fi < 0) {
+      report.fail("TRACK, %s: edited frame not generated", spot.name);
+      return;
+    }
+    const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
+    const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
+    run_to(static_cast<double>(lead) - 1500 * cycle);
+    const Counts c0 = counts(env, d);
+    env.write(d, reg::kEvent, 0x3FFFF);
+    run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+    const double into = rises.into(d, lead, lead - static_cast<int64_t>(1500 * cycle));
+    const Counts c = counts(env, d);
+    const uint32_t ev = env.read(d, reg::kEvent);
+    const uint32_t st = b.status();
+    report.info("window in the %s: line delivered %.1f cycles into the frame, events 0x%05x", spot.name, into, ev);
+    CHECK(into >= static_cast<double>(spot.lo) && into < static_cast<double>(spot.hi),
+          "window in the %s: line delivered %.1f cycles into the frame, outside cycles %lld to %lld", spot.name, into,
+          static_cast<long long>(spot.lo), static_cast<long long>(spot.hi));
+    const bool rejected = (ev & kRxErrors) == (1u << kEvCodeErr) && c.code == c0.code + 1 && c.crc == c0.crc &&
+                          c.tdcmiss == c0.tdcmiss && c.winrej == c0.winrej && c.seqjump == c0.seqjump &&
+                          !(ev & (1u << kEvCap));
+    CHECK(rejected, "window in the %s: events 0x%05x, CODE_CNT +%u, CRC_CNT +%u, TDCMISS_CNT +%u, WINREJ_CNT +%u "
+          "(section 4.3: one CODE_ERR, not accepted)", spot.name, ev, c.code - c0.code, c.crc - c0.crc,
+          c.tdcmiss - c0.tdcmiss, c.winrej - c0.winrej);
+    const bool missed = (ev & (1u << kEvMiss)) && c.miss == c0.miss + 1 && (st & 7) == kHoldover;
+    CHECK(missed, "window in the %s: MISS_CNT +%u, events 0x%05x, state %u (section 5.2: a miss, HOLDOVER)",
+          spot.name, c.miss - c0.miss, ev, st & 7);
+    const unsigned fwd = forwarded(down, down_from, seq);
+    CHECK(fwd == 0, "window in the %s: the partial frame (seq %u) was forwarded %u times", spot.name, seq, fwd);
+    env.check_registers(d, "after a partial frame in TRACK");
+    env.write(d, reg::kEvent, 0x3FFFF);
+
+    // The next frame, on time, is accepted and moves back to TRACK
+    const int fn = generated(edit_index + 1);
+    if (fn < 0) {
+      report.fail("window in the %s: next frame not found", spot.name);
+      return;
+    }
+    const unsigned seq_next = up.frames[static_cast<size_t>(fn)].plan.frame.seq;
+    const double lead_next = static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs);
+    run_to(lead_next + (kSyncCycles + 160) * cycle);
+    const Counts c2 = counts(env, d);
+    const uint32_t ev2 = env.read(d, reg::kEvent);
+    const uint32_t st2 = b.status();
+    const bool taken = (ev2 & (1u << kEvCap)) && !(ev2 & kRxErrors) && (st2 & 7) == kTrack && c2.code == c.code &&
+                       c2.miss == c.miss;
+    CHECK(taken, "window in the %s: next frame not accepted, events 0x%05x, STATUS 0x%08x", spot.name, ev2, st2);
+    const unsigned bad = env.check_registers(d, "after the next frame in TRACK");
+    run_to(lead_next + kForwardedBy * cycle);
+    const unsigned fwd_next = forwarded(down, down_from, seq_next);
+    CHECK(fwd_next == 1, "window in the %s: next frame (seq %u) forwarded %u times", spot.name, seq_next, fwd_next);
+    ok += rejected && missed && fwd == 0 && taken && bad == 0 && fwd_next == 1;
+    env.write(d, reg::kEvent, 0x3FFFF);
+    b.run_frames(2);
+  }
+  report.figure("enable_track_cases_passed", ok, "of 3");
+
+  // CTRL.EN cleared inside a frame: the frame is abandoned without a report
+  {
+    const Counts c0 = counts(env, d);
+    env.write(d, reg::kEvent, 0x3FFFF);
+    const size_t down_from = down.frames.size();
+    double lead_nominal = 0;
+    const int fi = generated(frame_ahead(env, b, 2000 * cycle, &lead_nominal));
+    if (fi < 0) return;
+    const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
+    const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
+    run_to(static_cast<double>(lead) + 400 * cycle);
+    env.write(d, reg::kCtrl, 0);
+    run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+    const Counts c = counts(env, d);
+    const uint32_t ev = env.read(d, reg::kEvent);
+    CHECK(!(ev & kRxErrors) && c.code == c0.code && c.crc == c0.crc && c.tdcmiss == c0.tdcmiss,
+          "CTRL.EN cleared inside a frame: events 0x%05x, CODE_CNT +%u, CRC_CNT +%u, TDCMISS_CNT +%u (section 4.3: "
+          "abandoned without a report)", ev, c.code - c0.code, c.crc - c0.crc, c.tdcmiss - c0.tdcmiss);
+    run_to(static_cast<double>(lead) + kForwardedBy * cycle);
+    CHECK(forwarded(down, down_from, seq) == 0, "CTRL.EN cleared inside a frame: the frame (seq %u) was forwarded",
+          seq);
+    CHECK((b.status() & 7) == kOff, "state %u after CTRL.EN was cleared", b.status() & 7);
+    b.enable();
+    CHECK(b.wait_lock(300) > 0, "no lock after the abandoned frame");
+    b.run_frames(3);
+  }
+}
+
+// =============================================================================
+// Long runs of one level after a code violation
+// =============================================================================
+
+// The receiver takes a new leading edge only once the line has been low for
+// 16 cycles after a rejected frame (section 4.3). A violation followed by a
+// long high run, or by a long low run, must leave it ready for the next frame.
+// In ACQUIRE the run is placed just before a frame of the master, which then
+// takes the phase step. In TRACK the run fills the rest of a frame's window.
+void link_long_runs(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  b.create();
+  Dut& d = *b.dut;
+  Line& down = attach_down(env, d);
+  Line& up = b.link->line;
+  const double cycle = d.cycle_fs();
+  int64_t edit_index = -1;
+  bool edit_high = false;
+  b.hook([&](unsigned j, FramePlan& p) {
+    if (static_cast<int64_t>(j) != edit_index) return;
+
+    // Violating pair at bit 30, then high to the last chip (564 cycles) or low
+    const std::vector<uint8_t> clean = manchester(encode_bits(p.frame));
+    const unsigned bit = 30;
+    if (edit_high) {
+      p.flips.push_back(2 * bit + (clean[2 * bit] ? 1 : 0));
+      for (unsigned ch = 2 * bit + 2; ch < clean.size(); ++ch) {
+        if (!clean[ch]) p.flips.push_back(ch);
+      }
+    } else {
+      p.flips.push_back(2 * bit + (clean[2 * bit] ? 0 : 1));
+      p.truncate_chips = 2 * bit + 2;
+    }
+  });
+  b.start();
+
+  auto run_to = [&](double t_fs) {
+    env.run_until([&] { return static_cast<double>(env.now_fs()) >= t_fs; }, static_cast<int64_t>(50 * b.period_fs()));
+  };
+
+  struct Case {
+    const char* name;
+    unsigned bit;    // bit of the violation
+    bool level;      // level of the violating chip pair and of the run
+    unsigned run;    // chips of the run after the pair
+    unsigned gap;    // idle cycles before the master's frame
+  };
+  // High runs far beyond the longest legal high time of two chips, low runs
+  // far beyond the minimum gap of 24 cycles
+  const Case cases[] = {{"pair high at bit 30, 100 high chips, gap 24", 30, true, 100, 24},
+                        {"high from the leading edge for 150 chips, gap 24", 0, true, 150, 24},
+                        {"pair low at bit 30, 200 low chips", 30, false, 200, 0},
+                        {"pair high at bit 70, 40 high chips, gap 30", 70, true, 40, 30}};
+  unsigned ok = 0;
+  for (const Case& c : cases) {
+    clear_counts(env, d);
+    const size_t down_from = down.frames.size();
+
+    // The master's next frame far enough ahead for the run before it
+    Frame garbage;
+    garbage.seq = 0x5A;
+    garbage.corr = 0x1234;
+    const std::vector<uint8_t> chips = violation_run(garbage, c.bit, c.level, c.run);
+    const double run_cycles = static_cast<double>(chips.size() * kChipCycles + c.gap);
+    double lead_nominal = 0;
+    const unsigned index = frame_ahead(env, b, (run_cycles + 1000) * cycle, &lead_nominal);
+
+    // Enable, then the run ends gap cycles before the master's frame
+    run_to(lead_nominal - (run_cycles + 300) * cycle);
+    b.enable();
+    inject_chips(up, chips, static_cast<int64_t>(lead_nominal - run_cycles * cycle), cycle);
+    env.run_until([&] { return find_frame(up, index) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
+    const int fi = find_frame(up, index);
+    if (fi < 0) {
+      report.fail("%s: frame not generated", c.name);
+      return;
+    }
+    const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
+    const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
+    run_to(static_cast<double>(lead) + (kSyncCycles + 160) * cycle);
+    const Counts k = counts(env, d);
+    const uint32_t ev = env.read(d, reg::kEvent);
+    const uint32_t st = b.status();
+    const bool rejected = (ev & kRxErrors) == (1u << kEvCodeErr) && k.code == 1 && k.crc == 0 && k.tdcmiss == 0;
+    CHECK(rejected, "%s: events 0x%05x, CODE_CNT %u, CRC_CNT %u, TDCMISS_CNT %u (one CODE_ERR expected)", c.name, ev,
+          k.code, k.crc, k.tdcmiss);
+    const bool taken = (st & kStepped) && (st & 7) == kAcquire && k.winrej == 0;
+    CHECK(taken, "%s: the master's frame after the run did not take the phase step (STATUS 0x%08x, WINREJ_CNT %u)",
+          c.name, st, k.winrej);
+    const unsigned bad = env.check_registers(d, "after the run");
+    run_to(static_cast<double>(lead) + kForwardedBy * cycle);
+    const unsigned fwd = forwarded(down, down_from, seq);
+    CHECK(fwd == 1, "%s: the master's frame (seq %u) forwarded %u times", c.name, seq, fwd);
+    const unsigned fwd_all = forwarded_all(down, down_from);
+    CHECK(fwd_all == 1, "%s: %u SYNC frames forwarded, only the master's expected", c.name, fwd_all);
+    ok += rejected && taken && fwd == 1 && fwd_all == 1 && bad == 0;
+    env.write(d, reg::kCtrl, 0);
+    env.run_cycles(d, 200);
+  }
+  report.figure("runs_acquire_cases_passed", ok, "of 4");
+
+  // Locked: a violation and a high run through the window's hold
+  clear_counts(env, d);
+  b.enable();
+  CHECK(b.wait_lock(300) > 0, "no lock after the runs");
+  b.run_frames(4);
+  std::vector<int64_t> falls;
+  d.per_cycle.push_back([&falls, prev = false](Dut& x) mutable {
+    if (!x.rx_en && prev) falls.push_back(x.edge_index());
+    prev = x.rx_en;
+  });
+  ok = 0;
+  for (unsigned level = 0; level < 2; ++level) {
+    const size_t down_from = down.frames.size();
+    edit_high = level != 0;
+    edit_index = b.link->next_frame;
+    env.run_until([&] { return find_frame(up, static_cast<unsigned>(edit_index)) >= 0; },
+                  static_cast<int64_t>(4 * s.m * b.period_fs()));
+    const int fi = find_frame(up, static_cast<unsigned>(edit_index));
+    if (fi < 0) {
+      report.fail("TRACK: edited frame not generated");
+      return;
+    }
+    const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
+    const int64_t line_low = up.frames[static_cast<size_t>(fi)].end_fs;
+    const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
+    const char* name = level ? "TRACK, high run" : "TRACK, low run";
+    run_to(static_cast<double>(lead) - 1500 * cycle);
+    const Counts c0 = counts(env, d);
+    env.write(d, reg::kEvent, 0x3FFFF);
+    falls.clear();
+    run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+    const Counts k = counts(env, d);
+    const uint32_t ev = env.read(d, reg::kEvent);
+    const uint32_t st = b.status();
+    const bool rejected = (ev & kRxErrors) == (1u << kEvCodeErr) && k.code == c0.code + 1 && k.crc == c0.crc &&
+                          k.tdcmiss == c0.tdcmiss && k.winrej == c0.winrej && !(ev & (1u << kEvCap));
+    CHECK(rejected, "%s: events 0x%05x, CODE_CNT +%u, CRC_CNT +%u, TDCMISS_CNT +%u, WINREJ_CNT +%u", name, ev,
+          k.code - c0.code, k.crc - c0.crc, k.tdcmiss - c0.tdcmiss, k.winrej - c0.winrej);
+    const bool missed = (ev & (1u << kEvMiss)) && k.miss == c0.miss + 1 && (st & 7) == kHoldover;
+    CHECK(missed, "%s: MISS_CNT +%u, events 0x%05x, state %u (a miss, HOLDOVER)", name, k.miss - c0.miss, ev, st & 7);
+
+    // A rejected frame is reported when its fault is decoded, so the enable
+    // falls while the line is still high
+    if (level) {
+      const int64_t fall = falls.empty() ? -1 : falls.front();
+      const double fall_fs = fall < 0 ? 1e30 : static_cast<double>(d.edge_fs(fall));
+      CHECK(fall_fs < static_cast<double>(line_low), "%s: up_rx_en_o falls %.0f cycles after the line returns low",
+            name, (fall_fs - static_cast<double>(line_low)) / cycle);
+    }
+    env.check_registers(d, "after the violation in TRACK");
+    env.write(d, reg::kEvent, 0x3FFFF);
+    edit_index = -1;
+
+    const unsigned next_index = up.frames[static_cast<size_t>(fi)].index + 1;
+    env.run_until([&] { return find_frame(up, next_index) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
+    CHECK(forwarded(down, down_from, seq) == 0, "%s: the violating frame (seq %u) was forwarded", name, seq);
+    const int fn = find_frame(up, next_index);
+    if (fn < 0) {
+      report.fail("%s: next frame not found", name);
+      return;
+    }
+    run_to(static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs) + (kSyncCycles + 160) * cycle);
+    const uint32_t ev2 = env.read(d, reg::kEvent);
+    const uint32_t st2 = b.status();
+    const bool taken = (ev2 & (1u << kEvCap)) && !(ev2 & kRxErrors) && (st2 & 7) == kTrack;
+    CHECK(taken, "%s: next frame not accepted, events 0x%05x, STATUS 0x%08x", name, ev2, st2);
+    const unsigned bad = env.check_registers(d, "after the next frame in TRACK");
+    ok += rejected && missed && taken && bad == 0;
+    env.write(d, reg::kEvent, 0x3FFFF);
+    b.run_frames(2);
+  }
+  report.figure("runs_track_cases_passed", ok, "of 2");
+  d.per_cycle.clear();
+}
+
+// =============================================================================
+// Frames the downstream receiver rejects
+// =============================================================================
+
+// A frame on dn_rx_i that is not CRC-valid fails the exchange at once and is
+// not counted (sections 4.3 and 12.3). A response still in progress when the
+// exchange times out is abandoned with the enable, and the exchange fails in
+// cycle L + TIMEOUT + 1. The test answers every request itself.
+void link_dn_reject(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  b.create();
+  Dut& d = *b.dut;
+  const unsigned fw = d.fine_w;
+  const double cycle = d.cycle_fs();
+  Line& down = attach_down(env, d);
+  env.lines.push_back(std::make_unique<Line>());
+  Line& back = *env.lines.back();
+  d.dn_line = &back;
+
+  b.start();
+  const unsigned timeout = 2048;
+  auto cal_ctrl = [&](unsigned log2, unsigned retry, bool start) {
+    return (timeout << 16) | (retry << 4) | (log2 << 1) | (start ? 1u : 0u);
+  };
+  env.write(d, reg::kCalCtrl, cal_ctrl(0, 0, false));
+  std::vector<int64_t> rises, falls;
+  d.per_cycle.push_back([&rises, &falls, prev = false](Dut& x) mutable {
+    if (x.dn_rx_en != prev) (x.dn_rx_en ? rises : falls).push_back(x.coarse() + 1);
+    prev = x.dn_rx_en;
+  });
+  b.enable();
+  auto fs_of = [&](int64_t c) { return d.edge_fs(d.origin() + c); };
+
+  // Next request on the down line, as launch cycle and tag
+  size_t scanned = 0;
+  auto next_request = [&](double periods, int64_t& launch, unsigned& tag) {
+    return env.run_until(
+        [&] {
+          env.run_cycles(d, 16);
+          for (; scanned < down.frames.size(); ++scanned) {
+            const LinkFrame& lf = down.frames[scanned];
+            if (!lf.complete) return false;
+            const Decoded q = decode_chips(*lf.chips, true, false);
+            if (q.cls == kRxOk && q.frame.type == kCalReq) {
+              launch = lf.launch_fine >> fw;
+              tag = q.frame.seq;
+              ++scanned;
+              return true;
+            }
+          }
+          return false;
+        },
+        static_cast<int64_t>(periods * b.period_fs()));
+  };
+
+  // A response to a request, spoilt as the case asks
+  enum Spoil { kNone, kCrc, kCode, kNoTdc };
+  auto respond = [&](int64_t launch, unsigned tag, int64_t after, Spoil spoil) {
+    Frame r;
+    r.type = kCalResp;
+    r.seq = tag;
+    r.corr_valid = true;
+    r.corr = static_cast<uint32_t>((after - 40) * 128);
+    std::vector<uint8_t> chips = manchester(encode_bits(r));
+    if (spoil == kCrc) std::swap(chips[2 * 50], chips[2 * 50 + 1]);
+    if (spoil == kCode) chips[2 * 20] ^= 1u;
+    const size_t id = inject_chips(back, chips, fs_of(launch + after) + static_cast<int64_t>(cycle / 2), cycle);
+    back.frames[id].plan.frame = r;
+    back.frames[id].plan.drop_tdc = spoil == kNoTdc;
+    return id;
+  };
+
+  // Last cycle of the exchange, from dn_rx_en_o
+  auto exchange_end = [&](int64_t launch, size_t id) {
+    env.run_until([&] { return env.now_fs() > back.frames[id].end_fs + static_cast<int64_t>(100 * cycle) &&
+                               !d.dn_rx_en; },
+                  static_cast<int64_t>((timeout + 2000) * cycle));
+    env.run_cycles(d, 8);
+    int64_t rise = -1, fall = -1;
+    for (int64_t r : rises) {
+      if (r > launch - 4 && r < launch + 100) rise = r;
+    }
+    for (int64_t f : falls) {
+      if (f > launch && fall < 0) fall = f;
+    }
+    CHECK(rise == launch + 1, "dn_rx_en_o rises in cycle %lld, request launched in %lld", static_cast<long long>(rise),
+          static_cast<long long>(launch));
+    return fall - 1;
+  };
+
+  // Run 1: one exchange, RETRY = 0, answered with a CRC error
+  const Counts c0 = counts(env, d);
+  int64_t launch = 0;
+  unsigned tag = 0;
+  if (!next_request(400, launch, tag)) {
+    report.fail("no request after the frequency step");
+    return;
+  }
+  // The exchange ends in the report cycle of the response (sections 4.3 and
+  // 12.3), n + 12·B + k for a CRC mismatch, with n = L + 450
+  size_t id = respond(launch, tag, 450, kCrc);
+  int64_t last = exchange_end(launch, id);
+  const int64_t crc_report = launch + 450 + kCalRespBits * kBitCycles;
+  report.figure("dn_crc_end_from_report", static_cast<double>(last - crc_report), "cycles");
+  env.run_cycles(d, 100);
+  uint32_t ev = env.read(d, reg::kEvent);
+  CHECK(std::llabs(last - crc_report) <= 1, "CRC error: exchange ends in cycle %lld, the response is reported in "
+        "%lld +- 1", static_cast<long long>(last), static_cast<long long>(crc_report));
+  CHECK((ev & (1u << kEvCalFail)) && !(ev & (1u << kEvCalDone)), "CRC error, RETRY = 0: EVENT 0x%05x", ev);
+  CHECK(env.read(d, reg::kHopDelay) == 0, "HOP_DELAY changed by a failed run");
+  env.write(d, reg::kEvent, (1u << kEvCalFail) | (1u << kEvCalDone));
+
+  // Run 2: RETRY = 2, a code violation, a missing TDC report, then a response cut by the timeout
+  env.write(d, reg::kCalCtrl, cal_ctrl(0, 2, true));
+  // No mid-bit transition in bit 20 is reported in n + 12·20 + 11, a missing
+  // TDC report like a complete frame
+  const Spoil spoils[2] = {kCode, kNoTdc};
+  const char* names[2] = {"code violation", "missing TDC report"};
+  const int64_t reported[2] = {12 * 20 + 11, kCalRespBits * kBitCycles};
+  for (unsigned i = 0; i < 2; ++i) {
+    if (!next_request(40, launch, tag)) {
+      report.fail("run 2: request %u not launched", i + 1);
+      return;
+    }
+    id = respond(launch, tag, 450, spoils[i]);
+    last = exchange_end(launch, id);
+    const int64_t due = launch + 450 + reported[i];
+    CHECK(std::llabs(last - due) <= 1, "%s: exchange ends in cycle %lld, the response is reported in %lld +- 1",
+          names[i], static_cast<long long>(last), static_cast<long long>(due));
+    ev = env.read(d, reg::kEvent);
+    CHECK(!(ev & ((1u << kEvCalFail) | (1u << kEvCalDone))), "%s: run ended after %u of 3 exchanges (EVENT 0x%05x)",
+          names[i], i + 1, ev);
+  }
+  if (!next_request(40, launch, tag)) {
+    report.fail("run 2: third request not launched");
+    return;
+  }
+  const int64_t cut_lead = timeout - 300;
+  id = respond(launch, tag, cut_lead, kNone);
+  last = exchange_end(launch, id);
+  env.run_cycles(d, 100);
+  ev = env.read(d, reg::kEvent);
+  report.figure("dn_cut_enable_cycles", static_cast<double>(last - launch), "cycles from L");
+  CHECK(last == launch + timeout + 1, "response cut by the timeout: dn_rx_en_o high until L + %lld, L + %u expected",
+        static_cast<long long>(last - launch), timeout + 1);
+  CHECK((ev & (1u << kEvCalFail)) && !(ev & (1u << kEvCalDone)), "run 2 after RETRY + 1 failed exchanges: EVENT "
+        "0x%05x", ev);
+  CHECK(env.read(d, reg::kHopDelay) == 0, "HOP_DELAY changed by a failed run");
+  env.write(d, reg::kEvent, (1u << kEvCalFail) | (1u << kEvCalDone));
+
+  // Run 3: a good response ends the run with the hop delay of section 12.4
+  env.write(d, reg::kCalCtrl, cal_ctrl(0, 0, true));
+  if (!next_request(40, launch, tag)) {
+    report.fail("run 3: request not launched");
+    return;
+  }
+  id = respond(launch, tag, 450, kNone);
+  exchange_end(launch, id);
+  env.run_cycles(d, 200);
+  ev = env.read(d, reg::kEvent);
+  const uint32_t hop = env.read(d, reg::kHopDelay);
+  const LinkFrame& good = back.frames[id];
+  bool hop_ok = false;
+  int64_t hop_pred = -1;
+  if (good.stamped) {
+    const int64_t rtt = good.ts_fine - (launch << fw);
+    const int64_t turn = back.frames[id].plan.frame.corr;
+    const int64_t done = (good.ts_fine >> fw) + kCalRespBits * kBitCycles;
+    for (int32_t y : y_near(d, done)) {
+      const int64_t s_c = to_units(rtt, y, fw) + (int64_t{1} << (6 - fw));
+      const int64_t h = clamp(floor_shift(s_c - turn + 1, 1), 0, 0xFFFFFF);
+      if (hop_pred < 0 || h == hop) hop_pred = h;
+      hop_ok = hop_ok || h == hop;
+    }
+  }
+  CHECK((ev & (1u << kEvCalDone)) && !(ev & (1u << kEvCalFail)), "run 3: EVENT 0x%05x", ev);
+  CHECK(hop_ok, "run 3: HOP_DELAY %u, section 12.4 gives %lld", hop, static_cast<long long>(hop_pred));
+
+  // The rejected responses raise no error and are not counted
+  const Counts c1 = counts(env, d);
+  ev = env.read(d, reg::kEvent);
+  CHECK(!(ev & kRxErrors) && c1.crc == c0.crc && c1.code == c0.code && c1.tdcmiss == c0.tdcmiss,
+        "responses rejected downstream counted: events 0x%05x, CRC_CNT +%u, CODE_CNT +%u, TDCMISS_CNT +%u", ev,
+        c1.crc - c0.crc, c1.code - c0.code, c1.tdcmiss - c0.tdcmiss);
+  const uint32_t st = b.status();
+  CHECK((st & 7) == kTrack && (st & 8), "state %u at the end", st & 7);
+  d.per_cycle.clear();
+}
+
+Register r1("link_enable_mid", link_enable_mid);
+Register r2("link_long_runs", link_long_runs);
+Register r3("link_dn_reject", link_dn_reject);
+
+}  // namespace
+
+}  // namespace vp
