@@ -105,20 +105,24 @@ chain of modules. They are listed below with the targets they measure.
                        the block locks again
    link_long_runs      a violating chip pair followed by a run of one level far
                        longer than a frame gap (100 and 150 high chips, 200 low chips,
-                       40 high chips from bit 70), ending 24 or 30 cycles before a
-                       frame of the master in ACQUIRE: one CODE_ERR, and the master's
-                       frame takes the phase step and is the only one forwarded. In
-                       TRACK a violation at bit 30 followed by high chips to the
-                       frame's end, or by a low line: one CODE_ERR, a miss,
-                       up_rx_en_o low before the line returns low, the next frame
-                       accepted
+                       40 high chips from bit 70), ending 18, 24 or 30 cycles before
+                       a frame of the master in ACQUIRE: one CODE_ERR, and the
+                       master's frame takes the phase step and is the only one
+                       forwarded. Ending 12 cycles before it, the master's frame is
+                       neither taken nor forwarded (the model is not compared there,
+                       because it takes every frame on the line). In TRACK a
+                       violation at bit 30 followed by high chips to the frame's end
+                       or by a low line, a CRC mismatch and a missing TDC report: the
+                       one error of each, no forwarding, a miss, up_rx_en_o low
+                       before the high run ends, the next frame accepted
    link_dn_reject      responses on dn_rx_i with a CRC mismatch, a code violation in
                        bit 20 or no TDC report end their exchange in their report
                        cycle of section 4.3 within one cycle, a response still on the
                        line at the timeout ends it in L + TIMEOUT + 1, RETRY + 1
                        failed exchanges fail the run with HOP_DELAY unchanged, a good
-                       response then gives HOP_DELAY as section 12.4, and no rejected
-                       response raises or counts an error
+                       response with its zero flag bit set then gives HOP_DELAY as
+                       section 12.4, and no rejected response raises or counts an
+                       error
    seq_jump            SEQ_JUMP, its counter and the dropped command
    tdc_wrap            TDC codes at the coarse wrap, sampler early and late, timestamp
                        to one fine step

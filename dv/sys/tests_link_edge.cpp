@@ -382,14 +382,19 @@ void link_long_runs(Env& env) {
   Line& up = b.link->line;
   const double cycle = d.cycle_fs();
   int64_t edit_index = -1;
-  bool edit_high = false;
+  unsigned edit_mode = 0;
   b.hook([&](unsigned j, FramePlan& p) {
     if (static_cast<int64_t>(j) != edit_index) return;
 
-    // Violating pair at bit 30, then high to the last chip (564 cycles) or low
+    // Violating pair at bit 30, then high to the last chip (564 cycles) or low,
+    // or a CRC mismatch, or no TDC report
     const std::vector<uint8_t> clean = manchester(encode_bits(p.frame));
     const unsigned bit = 30;
-    if (edit_high) {
+    if (edit_mode == 2) {
+      p.flips = {2 * 70, 2 * 70 + 1};
+    } else if (edit_mode == 3) {
+      p.drop_tdc = true;
+    } else if (edit_mode == 1) {
       p.flips.push_back(2 * bit + (clean[2 * bit] ? 1 : 0));
       for (unsigned ch = 2 * bit + 2; ch < clean.size(); ++ch) {
         if (!clean[ch]) p.flips.push_back(ch);
@@ -411,13 +416,17 @@ void link_long_runs(Env& env) {
     bool level;      // level of the violating chip pair and of the run
     unsigned run;    // chips of the run after the pair
     unsigned gap;    // idle cycles before the master's frame
+    bool taken;      // the master's frame is taken
   };
   // High runs far beyond the longest legal high time of two chips, low runs
-  // far beyond the minimum gap of 24 cycles
-  const Case cases[] = {{"pair high at bit 30, 100 high chips, gap 24", 30, true, 100, 24},
-                        {"high from the leading edge for 150 chips, gap 24", 0, true, 150, 24},
-                        {"pair low at bit 30, 200 low chips", 30, false, 200, 0},
-                        {"pair high at bit 70, 40 high chips, gap 30", 70, true, 40, 30}};
+  // far beyond the minimum gap of 24 cycles. A frame that starts 12 cycles
+  // after a run is never taken, because no low run inside it reaches 16 cycles.
+  const Case cases[] = {{"pair high at bit 30, 100 high chips, gap 24", 30, true, 100, 24, true},
+                        {"high from the leading edge for 150 chips, gap 24", 0, true, 150, 24, true},
+                        {"pair low at bit 30, 200 low chips", 30, false, 200, 0, true},
+                        {"pair high at bit 70, 40 high chips, gap 30", 70, true, 40, 30, true},
+                        {"pair high at bit 30, 60 high chips, gap 18", 30, true, 60, 18, true},
+                        {"pair high at bit 30, 60 high chips, gap 12", 30, true, 60, 12, false}};
   unsigned ok = 0;
   for (const Case& c : cases) {
     clear_counts(env, d);
@@ -451,22 +460,27 @@ void link_long_runs(Env& env) {
     const bool rejected = (ev & kRxErrors) == (1u << kEvCodeErr) && k.code == 1 && k.crc == 0 && k.tdcmiss == 0;
     CHECK(rejected, "%s: events 0x%05x, CODE_CNT %u, CRC_CNT %u, TDCMISS_CNT %u (one CODE_ERR expected)", c.name, ev,
           k.code, k.crc, k.tdcmiss);
-    const bool taken = (st & kStepped) && (st & 7) == kAcquire && k.winrej == 0;
-    CHECK(taken, "%s: the master's frame after the run did not take the phase step (STATUS 0x%08x, WINREJ_CNT %u)",
-          c.name, st, k.winrej);
-    const unsigned bad = env.check_registers(d, "after the run");
+    const bool taken = ((st & kStepped) != 0) == c.taken && (st & 7) == kAcquire && k.winrej == 0;
+    CHECK(taken, "%s: the master's frame after the run %s the phase step (STATUS 0x%08x, WINREJ_CNT %u)", c.name,
+          c.taken ? "did not take" : "took", st, k.winrej);
+
+    // The model takes every frame the line carries, so a frame the receiver
+    // ignores is left out of the comparison
+    const unsigned bad = c.taken ? env.check_registers(d, "after the run") : 0;
     run_to(static_cast<double>(lead) + kForwardedBy * cycle);
     const unsigned fwd = forwarded(down, down_from, seq);
-    CHECK(fwd == 1, "%s: the master's frame (seq %u) forwarded %u times", c.name, seq, fwd);
     const unsigned fwd_all = forwarded_all(down, down_from);
-    CHECK(fwd_all == 1, "%s: %u SYNC frames forwarded, only the master's expected", c.name, fwd_all);
-    ok += rejected && taken && fwd == 1 && fwd_all == 1 && bad == 0;
+    const unsigned want = c.taken ? 1 : 0;
+    CHECK(fwd == want && fwd_all == want, "%s: the master's frame (seq %u) forwarded %u times, %u SYNC frames in all, "
+          "%u expected", c.name, seq, fwd, fwd_all, want);
+    ok += rejected && taken && fwd == want && fwd_all == want && bad == 0;
     env.write(d, reg::kCtrl, 0);
     env.run_cycles(d, 200);
   }
-  report.figure("runs_acquire_cases_passed", ok, "of 4");
+  report.figure("runs_acquire_cases_passed", ok, "of 6");
 
-  // Locked: a violation and a high run through the window's hold
+  // Locked: a violation and a high run through the window's hold, and the
+  // frames the forwarder drops (section 12.1)
   clear_counts(env, d);
   b.enable();
   CHECK(b.wait_lock(300) > 0, "no lock after the runs");
@@ -477,9 +491,11 @@ void link_long_runs(Env& env) {
     prev = x.rx_en;
   });
   ok = 0;
-  for (unsigned level = 0; level < 2; ++level) {
+  const char* names[4] = {"TRACK, low run", "TRACK, high run", "TRACK, CRC mismatch", "TRACK, no TDC report"};
+  const unsigned errors[4] = {kEvCodeErr, kEvCodeErr, kEvCrcErr, kEvTdcMiss};
+  for (unsigned mode = 0; mode < 4; ++mode) {
     const size_t down_from = down.frames.size();
-    edit_high = level != 0;
+    edit_mode = mode;
     edit_index = b.link->next_frame;
     env.run_until([&] { return find_frame(up, static_cast<unsigned>(edit_index)) >= 0; },
                   static_cast<int64_t>(4 * s.m * b.period_fs()));
@@ -491,7 +507,7 @@ void link_long_runs(Env& env) {
     const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
     const int64_t line_low = up.frames[static_cast<size_t>(fi)].end_fs;
     const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
-    const char* name = level ? "TRACK, high run" : "TRACK, low run";
+    const char* name = names[mode];
     run_to(static_cast<double>(lead) - 1500 * cycle);
     const Counts c0 = counts(env, d);
     env.write(d, reg::kEvent, 0x3FFFF);
@@ -500,8 +516,10 @@ void link_long_runs(Env& env) {
     const Counts k = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
     const uint32_t st = b.status();
-    const bool rejected = (ev & kRxErrors) == (1u << kEvCodeErr) && k.code == c0.code + 1 && k.crc == c0.crc &&
-                          k.tdcmiss == c0.tdcmiss && k.winrej == c0.winrej && !(ev & (1u << kEvCap));
+    const unsigned want = errors[mode];
+    const bool rejected = (ev & kRxErrors) == (1u << want) && k.code == c0.code + (want == kEvCodeErr) &&
+                          k.crc == c0.crc + (want == kEvCrcErr) && k.tdcmiss == c0.tdcmiss + (want == kEvTdcMiss) &&
+                          k.winrej == c0.winrej && !(ev & (1u << kEvCap));
     CHECK(rejected, "%s: events 0x%05x, CODE_CNT +%u, CRC_CNT +%u, TDCMISS_CNT +%u, WINREJ_CNT +%u", name, ev,
           k.code - c0.code, k.crc - c0.crc, k.tdcmiss - c0.tdcmiss, k.winrej - c0.winrej);
     const bool missed = (ev & (1u << kEvMiss)) && k.miss == c0.miss + 1 && (st & 7) == kHoldover;
@@ -509,7 +527,7 @@ void link_long_runs(Env& env) {
 
     // A rejected frame is reported when its fault is decoded, so the enable
     // falls while the line is still high
-    if (level) {
+    if (mode == 1) {
       const int64_t fall = falls.empty() ? -1 : falls.front();
       const double fall_fs = fall < 0 ? 1e30 : static_cast<double>(d.edge_fs(fall));
       CHECK(fall_fs < static_cast<double>(line_low), "%s: up_rx_en_o falls %.0f cycles after the line returns low",
@@ -521,7 +539,7 @@ void link_long_runs(Env& env) {
 
     const unsigned next_index = up.frames[static_cast<size_t>(fi)].index + 1;
     env.run_until([&] { return find_frame(up, next_index) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
-    CHECK(forwarded(down, down_from, seq) == 0, "%s: the violating frame (seq %u) was forwarded", name, seq);
+    CHECK(forwarded(down, down_from, seq) == 0, "%s: the rejected frame (seq %u) was forwarded", name, seq);
     const int fn = find_frame(up, next_index);
     if (fn < 0) {
       report.fail("%s: next frame not found", name);
@@ -537,7 +555,7 @@ void link_long_runs(Env& env) {
     env.write(d, reg::kEvent, 0x3FFFF);
     b.run_frames(2);
   }
-  report.figure("runs_track_cases_passed", ok, "of 2");
+  report.figure("runs_track_cases_passed", ok, "of 4");
   d.per_cycle.clear();
 }
 
@@ -599,11 +617,12 @@ void link_dn_reject(Env& env) {
 
   // A response to a request, spoilt as the case asks
   enum Spoil { kNone, kCrc, kCode, kNoTdc };
-  auto respond = [&](int64_t launch, unsigned tag, int64_t after, Spoil spoil) {
+  auto respond = [&](int64_t launch, unsigned tag, int64_t after, Spoil spoil, bool zero_flag = false) {
     Frame r;
     r.type = kCalResp;
     r.seq = tag;
     r.corr_valid = true;
+    r.cal_follows = zero_flag;
     r.corr = static_cast<uint32_t>((after - 40) * 128);
     std::vector<uint8_t> chips = manchester(encode_bits(r));
     if (spoil == kCrc) std::swap(chips[2 * 50], chips[2 * 50 + 1]);
@@ -698,7 +717,8 @@ void link_dn_reject(Env& env) {
     report.fail("run 3: request not launched");
     return;
   }
-  id = respond(launch, tag, 450, kNone);
+  // Its zero flag bit is set, which the receiver ignores (section 4.2)
+  id = respond(launch, tag, 450, kNone, true);
   exchange_end(launch, id);
   env.run_cycles(d, 200);
   ev = env.read(d, reg::kEvent);
