@@ -1271,6 +1271,7 @@ given as expressions.
    0x0C8   CAP_ERR       RO      [31:0] e_full of the captured frame
    0x0E0   EVENT         W1C     sticky events, bit numbers below
    0x0E4   EVENT_EN      RW      interrupt enables. Reset 0
+   0x0FC   VERSION       RO      [15:8] MAJOR 0, [7:0] MINOR 9 (release 0.9)
    ======  ============  ======  ========================================================
 
 The gain registers hold values per 2^L periods, which the servo normalizes by

@@ -31,6 +31,8 @@ module vp_regs_props
 
   typedef logic [9:0] word_t;
 
+  localparam word_t VERSION_WORD = word_t'('h0FC >> WORD_LSB);
+
   // ===========================================================================
   // Register map
   // ===========================================================================
@@ -40,7 +42,8 @@ module vp_regs_props
     return (word <= word_t'('h05C >> WORD_LSB)) ||
         ((word >= word_t'('h080 >> WORD_LSB)) && (word <= word_t'('h0B4 >> WORD_LSB))) ||
         ((word >= word_t'('h0C0 >> WORD_LSB)) && (word <= word_t'('h0C8 >> WORD_LSB))) ||
-        (word == word_t'('h0E0 >> WORD_LSB)) || (word == word_t'('h0E4 >> WORD_LSB));
+        (word == word_t'('h0E0 >> WORD_LSB)) || (word == word_t'('h0E4 >> WORD_LSB)) ||
+        (word == VERSION_WORD);
   endfunction
 
   // Fields of the read and write registers that read back what was written
@@ -142,6 +145,7 @@ module vp_regs_props
   logic readback;
   logic readback_right;
   logic write_ignored;
+  logic version_right;
   cfg_t cfg_held;
 
   // APB4: enable only with select, an access after every setup and only
@@ -159,6 +163,10 @@ module vp_regs_props
       word
   ) != '0);
   assign readback_right = prdata_i == (write_data_q & rw_fields(word));
+
+  // VERSION reads the release constant in every read access
+  assign version_right = !(done && !pwrite_i && (word == VERSION_WORD)) ||
+      (prdata_i == 32'(VERSION));
 
   always_comb begin
     cfg_held           = cfg_q;
@@ -202,6 +210,9 @@ module vp_regs_props
   a_readback :
   assert property (@(posedge clk_i) !rst_ni || !readback || readback_right);
 
+  a_version :
+  assert property (@(posedge clk_i) !rst_ni || version_right);
+
   c_error :
   cover property (@(posedge clk_i) rst_ni && pslverr_i && pwrite_i);
   c_readback :
@@ -229,6 +240,9 @@ module vp_regs_props
 
   a_readback :
   assert property (@(posedge clk_i) disable iff (!rst_ni) readback |-> readback_right);
+
+  a_version :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) version_right);
 `endif
 
 endmodule

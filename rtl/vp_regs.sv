@@ -91,6 +91,7 @@ module vp_regs
   localparam offset_t OFF_CAP_ERR = 12'h0C8;
   localparam offset_t OFF_EVENT = 12'h0E0;
   localparam offset_t OFF_EVENT_EN = 12'h0E4;
+  localparam offset_t OFF_VERSION = 12'h0FC;
 
   localparam logic [15:0] ID_MAGIC = 16'h5650;
 
@@ -555,6 +556,7 @@ module vp_regs
       OFF_CAP_ERR[ADDR_W-1:WORD_LSB]: rd_value = cap_q.e_full;
       OFF_EVENT[ADDR_W-1:WORD_LSB]: rd_value = 32'(event_q);
       OFF_EVENT_EN[ADDR_W-1:WORD_LSB]: rd_value = 32'(event_en_q);
+      OFF_VERSION[ADDR_W-1:WORD_LSB]: rd_value = 32'(VERSION);
       default: mapped = 1'b0;
     endcase
   end

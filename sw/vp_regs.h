@@ -66,6 +66,7 @@
 #define VP_CAP_ERR_OFFSET      0x0C8u
 #define VP_EVENT_OFFSET        0x0E0u
 #define VP_EVENT_EN_OFFSET     0x0E4u
+#define VP_VERSION_OFFSET      0x0FCu
 
 // =============================================================================
 // Build-dependent widths
@@ -231,6 +232,12 @@
 #define VP_CAP_SEQ_CORR_VALID_SHIFT 8u
 #define VP_CAP_SEQ_CORR_VALID_MASK  0x00000100u
 
+// VERSION
+#define VP_VERSION_MINOR_SHIFT 0u
+#define VP_VERSION_MINOR_MASK  0x000000FFu
+#define VP_VERSION_MAJOR_SHIFT 8u
+#define VP_VERSION_MAJOR_MASK  0x0000FF00u
+
 // =============================================================================
 // Events (EVENT and EVENT_EN)
 // =============================================================================
@@ -254,6 +261,16 @@
 #define VP_EVENT_ILOCK     (1u << 16)
 #define VP_EVENT_MISS      (1u << 17)
 #define VP_EVENT_MASK      0x0003FFFFu
+
+// =============================================================================
+// Release
+// =============================================================================
+
+#define VP_VERSION_MAJOR 0u
+#define VP_VERSION_MINOR 9u
+
+#define VP_VERSION_VALUE \
+  ((VP_VERSION_MAJOR << VP_VERSION_MAJOR_SHIFT) | (VP_VERSION_MINOR << VP_VERSION_MINOR_SHIFT))
 
 // =============================================================================
 // Reset values

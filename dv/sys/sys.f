@@ -21,6 +21,7 @@ tests_chain4.cpp
 tests_chain8.cpp
 tests_range.cpp
 tests_soak.cpp
+tests_regs.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp

@@ -57,7 +57,7 @@ up to 32 phases across the chain. It is written in SystemVerilog for one
 - Chain forwarding with residence correction, and a round-trip hop
   calibration of every hop in parallel that never delays a forwarded frame.
 - Fault inputs with a fixed bound to gates off, and APB4 registers with
-  counters, timestamp capture and interrupts.
+  counters, timestamp capture, interrupts and a release number (VERSION).
 
 The specification is `doc/interface.rst`, the design review is
 `doc/design_review.rst` and the verification plan is
