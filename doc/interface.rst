@@ -880,17 +880,18 @@ rise − (fall of the previous period) < DT_L + MINP.
 10.3 Start and stop
 -------------------
 
-A phase runs when it is active, CTRL.GATE_EN is set, the block is locked and
-its fault latch is clear. It starts at its first valley V at which this holds
-at the commit point, with s_V low. The conditions are read in the cycle that
-the commit point ends (section 7.2): the block counts as locked when STATUS
-reads LOCKED set with STATE TRACK or HOLDOVER in that cycle, and a phase is
-active when it is active in the period that starts at V (section 8.1). When
-its first period is clamped to 0 % or its nominal rise is at least V + MINP,
-the low side turns on at V and L = V. Otherwise L = V − MINP and the low side
-stays off until the first fall. In either case the first period is clamped
-only by rule 1 and by the off-time test of rule 2 (section 10.2), as any other
-period, and in sawtooth mode its pulse rises at V.
+A phase runs when it is active, CTRL.GATE_EN is set, the block is locked, its
+fault latch is clear and its synchronized fault input is low. It starts at its
+first valley V at which this holds at the commit point, with s_V low. The
+conditions are read in the cycle that the commit point ends (section 7.2): the
+block counts as locked when STATUS reads LOCKED set with STATE TRACK or
+HOLDOVER in that cycle, and a phase is active when it is active in the period
+that starts at V (section 8.1). When its first period is clamped to 0 % or its
+nominal rise is at least V + MINP, the low side turns on at V and L = V.
+Otherwise L = V − MINP and the low side stays off until the first fall. In
+either case the first period is clamped only by rule 1 and by the off-time
+test of rule 2 (section 10.2), as any other period, and in sawtooth mode its
+pulse rises at V.
 
 A phase that stops running at a valley has both legs forced off from that
 valley. A fault, LOS, OFF or a cleared CTRL.GATE_EN forces both legs off at
@@ -912,12 +913,18 @@ code 0 in every cycle, and their pending edges are discarded.
 =============
 
 Each ``fault_i`` bit passes through a two-flop synchronizer and sets the
-phase's fault latch, which raises FAULT. A fault pulse must be at least two
-cycles wide. The gate ports of the phase show the forced-off value from cycle
+phase's fault latch. Every rise of the synchronized input raises FAULT, also
+while the latch is still set. A fault pulse must be at least two cycles wide.
+The gate ports of the phase show the forced-off value from cycle
 n + FAULT_OFF_CYCLES at the latest, where n is the cycle in which ``fault_i``
-rises and FAULT_OFF_CYCLES = 6. Writing 1 to a bit of FAULT clears its latch
-when the synchronized input is low. The phase restarts at its first valley
-after the latch is clear, with the block locked.
+rises and FAULT_OFF_CYCLES = 6. A ``fault_i`` bit that is high when ``rst_ni``
+is released acts as a rise in the cycle in which ``rst_ni`` rises.
+
+Writing 1 to a bit of FAULT in the access phase of cycle a clears its latch at
+the end of cycle a + 1 when the synchronized input is low in cycle a + 1, so
+FAULT reads the bit clear from cycle a + 2. The phase restarts at the first
+valley whose commit point ends in cycle a + 2 or later and meets the other
+conditions of section 10.3.
 
 On entry to LOS every phase is forced off from cycle c + LOS_OFF_CYCLES at the
 latest, where c is the cycle before the window's decision D (section 6.1) and
@@ -1398,6 +1405,17 @@ resource is listed below.
    frame on dn_rx between exchanges       ignored, no retry is used
    write of FAULT while the input is      the latch stays set
    still high
+   write of FAULT in the cycle in which   the commit still finds the latch set, and
+   a commit point ends or the cycle       the phase starts at a later valley
+   before                                 (section 11)
+   synchronized fault input rising in     the phase does not start at that valley,
+   the cycle in which a commit point      although its latch is set only in the next
+   ends                                   cycle
+   write of PHASE_CFG.BASE in the cycle   the plan uses the old BASE, and the new one
+   of a plan's record (section 8.1)       applies from the next plan
+   duty beat in the cycle of a fault or   the beat is staged as in any other cycle. A
+   while a phase is forced off            fault, LOS, OFF or a cleared GATE_EN leaves
+                                          the staged duties unchanged
    clearing CTRL.EN during a servo        the update is abandoned and the state goes
    update                                 to OFF. An abandoned frequency step is not
                                           taken and starts no calibration run
