@@ -123,6 +123,12 @@ chain of modules. They are listed below with the targets they measure.
                        response with its zero flag bit set then gives HOP_DELAY as
                        section 12.4, and no rejected response raises or counts an
                        error
+   link_cal_hold       a SYNC frame flagged CAL_FOLLOWS in TRACK: with no request
+                       after it, up_rx_en_o high until R + 1,024 or R + 1,025 for its
+                       report R of section 4.3; with a request 24 cycles after it,
+                       whose flag bits are set, the request answered 22 cycles after
+                       its report and up_rx_en_o high until CAL_HOLD_CYCLES after the
+                       end of the response's minimum gap
    seq_jump            SEQ_JUMP, its counter and the dropped command
    tdc_wrap            TDC codes at the coarse wrap, sampler early and late, timestamp
                        to one fine step

@@ -751,9 +751,114 @@ void link_dn_reject(Env& env) {
   d.per_cycle.clear();
 }
 
+// =============================================================================
+// Upstream receiver held on for a calibration request
+// =============================================================================
+
+// After a SYNC frame flagged CAL_FOLLOWS the window's enable stays high until
+// the request that follows has been reported or CAL_HOLD_CYCLES have passed
+// (section 5.2), and a responder holds it on until CAL_HOLD_CYCLES after the
+// end of its response's minimum gap (section 12.5). The request carries both
+// flag bits set, which the receiver ignores (section 4.2).
+void link_cal_hold(Env& env) {
+  constexpr int64_t kCalHold = 1024;
+  Scenario s;
+  Bench b(env, s);
+  b.create();
+  Dut& d = *b.dut;
+  const unsigned fw = d.fine_w;
+  const double cycle = d.cycle_fs();
+  Line& up = b.link->line;
+  int64_t flagged = -1;
+  b.hook([&](unsigned j, FramePlan& p) {
+    if (static_cast<int64_t>(j) == flagged) p.frame.cal_follows = true;
+  });
+  env.lines.push_back(std::make_unique<Line>());
+  Line& answers = *env.lines.back();
+  env.ports.push_back(std::make_unique<TxPort>());
+  TxPort& port = *env.ports.back();
+  port.line = &answers;
+  d.up_tx_port = &port;
+  std::vector<int64_t> falls;
+  d.per_cycle.push_back([&falls, prev = false](Dut& x) mutable {
+    if (!x.rx_en && prev) falls.push_back(x.coarse() + 1);
+    prev = x.rx_en;
+  });
+  b.start();
+  b.enable();
+  CHECK(b.wait_lock(300) > 0, "no lock");
+  b.run_frames(4);
+
+  for (unsigned with_request = 0; with_request < 2; ++with_request) {
+    const char* name = with_request ? "request after the frame" : "no request";
+    flagged = b.link->next_frame;
+    env.run_until([&] { return find_frame(up, static_cast<unsigned>(flagged)) >= 0; },
+                  static_cast<int64_t>(4 * s.m * b.period_fs()));
+    const int fi = find_frame(up, static_cast<unsigned>(flagged));
+    if (fi < 0) {
+      report.fail("%s: flagged frame not generated", name);
+      return;
+    }
+    const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
+    const size_t answered_from = answers.frames.size();
+    size_t request = 0;
+    if (with_request) {
+      Frame q;
+      q.type = kCalReq;
+      q.seq = 0x44;
+      q.corr_valid = true;
+      q.cal_follows = true;
+      const int64_t at = lead + std::llround(static_cast<double>(kSyncCycles + 24) * cycle);
+      request = inject_chips(up, manchester(encode_bits(q)), at, cycle);
+      up.frames[request].plan.frame = q;
+    }
+    env.run_until([&] { return env.now_fs() > lead; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
+    falls.clear();
+    env.run_fs(static_cast<int64_t>(4000 * cycle));
+    const LinkFrame& f = up.frames[static_cast<size_t>(fi)];
+    CHECK(f.stamped, "%s: flagged frame not timestamped", name);
+    const int64_t n = f.ts_fine >> fw;
+    const int64_t last = falls.empty() ? -1 : falls.front() - 1;
+    if (!with_request) {
+      // Reported in n + 936 + k, k in -1 .. +1, held for CAL_HOLD_CYCLES from there
+      const int64_t lo = n + kSyncCycles - 1 + kCalHold;
+      const int64_t hi = n + kSyncCycles + 1 + kCalHold + 1;
+      report.figure("hold_no_request_from_report", static_cast<double>(last - n - kSyncCycles), "cycles");
+      CHECK(last >= lo && last <= hi, "%s: up_rx_en_o high until cycle %lld, %lld to %lld expected", name,
+            static_cast<long long>(last), static_cast<long long>(lo), static_cast<long long>(hi));
+    } else {
+      unsigned responses = 0;
+      int64_t launch = -1;
+      for (size_t i = answered_from; i < answers.frames.size(); ++i) {
+        const LinkFrame& a = answers.frames[i];
+        if (!a.launched || !a.complete) continue;
+        const Decoded r = decode_chips(*a.chips, true, false);
+        if (r.cls == kRxOk && r.frame.type == kCalResp && r.frame.seq == 0x44) {
+          ++responses;
+          launch = a.launch_fine >> fw;
+        }
+      }
+      CHECK(responses == 1, "%s: the request with its zero flag bits set answered %u times", name, responses);
+      const LinkFrame& q = up.frames[request];
+      const int64_t due = (q.ts_fine >> fw) + kCalReqBits * kBitCycles + 22;
+      CHECK(q.stamped && std::llabs(launch - due) <= 1, "%s: response launched in cycle %lld, %lld +- 1 expected",
+            name, static_cast<long long>(launch), static_cast<long long>(due));
+      const int64_t hold_end = launch + kCalRespBits * kBitCycles + 24 + kCalHold;
+      report.figure("hold_response_from_gap_end", static_cast<double>(last - hold_end + kCalHold), "cycles");
+      CHECK(last >= hold_end && last <= hold_end + 1, "%s: up_rx_en_o high until cycle %lld, %lld expected", name,
+            static_cast<long long>(last), static_cast<long long>(hold_end));
+    }
+    b.run_frames(2);
+  }
+  const uint32_t st = b.status();
+  CHECK((st & 7) == kTrack && (st & 8), "state %u at the end", st & 7);
+  d.per_cycle.clear();
+}
+
 Register r1("link_enable_mid", link_enable_mid);
 Register r2("link_long_runs", link_long_runs);
 Register r3("link_dn_reject", link_dn_reject);
+Register r4("link_cal_hold", link_cal_hold);
 
 }  // namespace
 
