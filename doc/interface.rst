@@ -696,7 +696,19 @@ point from that cycle on takes P_NOM.
 The reference commit point of valley Z(k) is the clock edge that ends the
 cycle REF_LEAD = 48 cycles before the cycle that holds Z(k). There the time
 base samples the staged period word as P(k), and the planner computes the
-offsets of period k + 1.
+offsets of period k + 1. The time base hands each commit point to the
+planner as a reference record, 4 cycles after the cycle that the commit point
+ends, and keeps at least 8 cycles between two records.
+
+A phase step, a re-step and a frequency step (section 6.3) also send records
+without a commit point. The time base takes the step in cycle S, which is
+R + 9 for a phase step, R + 11 for a re-step and R + 22 for a frequency step,
+where R is the cycle in which the frame is reported. In cycle S + 4 it sends
+the record of the period in progress with its moved times. When the commit
+point of the next valley has already passed at the step, it then sends that
+committed period again with its moved times, in cycle S + 13. A step record
+that would come within 8 cycles of the record before it waits until 8 cycles
+have passed, and the second record follows the first by 9 cycles.
 
 The commit point of phase i for its valley V_i(k) is the edge that ends the
 cycle COMMIT_LEAD = 32 cycles before the cycle that holds V_i(k). There the
