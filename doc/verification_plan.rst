@@ -129,6 +129,11 @@ chain of modules. They are listed below with the targets they measure.
                        whose flag bits are set, the request answered 22 cycles after
                        its report and up_rx_en_o high until CAL_HOLD_CYCLES after the
                        end of the response's minimum gap
+   link_partial_req    a SYNC frame whose bits 38 to 69 form a CRC-valid CAL_REQ,
+                       moved ahead of its window so that the line is delivered in the
+                       low chip of bit 37: the partial frame is one CODE_ERR, no
+                       response is sent on up_tx_o, the window misses and the next
+                       frame is accepted
    seq_jump            SEQ_JUMP, its counter and the dropped command
    tdc_wrap            TDC codes at the coarse wrap, sampler early and late, timestamp
                        to one fine step

@@ -855,10 +855,148 @@ void link_cal_hold(Env& env) {
   d.per_cycle.clear();
 }
 
+// =============================================================================
+// Partial frame that holds a whole calibration request
+// =============================================================================
+
+// The command and correction fields of a SYNC frame are filled so that its
+// bits 38 to 69 form a CRC-valid CAL_REQ, and the receiver's window opens in
+// the low chip of bit 37, so the first rising transition it sees is the
+// request's leading edge. The frame is still partial (section 4.3): one
+// CODE_ERR, no response on up_tx_o, a miss, and the next frame accepted.
+bool embed_request(Frame& outer) {
+  constexpr unsigned kAt = 38;
+  outer.cmd_valid = false;
+  outer.cmd_rsvd = 0;
+  for (unsigned filler = 0; filler < 128 * 64 * 4 * 256; ++filler) {
+    {
+      // An invalid command's other bits are free; bit 37 is 1, so the line is low before bit 38
+      outer.cmd_n_new = (filler >> 10) & 0x3Fu;
+      outer.cmd_apply_seq = ((filler >> 16) << 1) | 1u;
+      const unsigned flags = (filler >> 8) & 3u;
+      const unsigned seq = filler & 0xFFu;
+      Frame q;
+      q.type = kCalReq;
+      q.seq = seq;
+      q.corr_valid = (flags & 2u) != 0;
+      q.cal_follows = (flags & 1u) != 0;
+      const std::vector<uint8_t> inner = encode_bits(q);
+      uint32_t head = 0, crc = 0;
+      for (unsigned i = 0; i < 16; ++i) head = (head << 1) | inner[i];
+      for (unsigned i = 16; i < 32; ++i) crc = (crc << 1) | inner[i];
+      outer.corr = (head << 8) | (crc >> 8);
+      const std::vector<uint8_t> bits = encode_bits(outer);
+      if (std::equal(inner.begin(), inner.end(), bits.begin() + kAt)) return true;
+    }
+  }
+  return false;
+}
+
+void link_partial_req(Env& env) {
+  constexpr int64_t kInto = 12 * 37 + 9;  // in the low chip of bit 37
+  Scenario s;
+  Bench b(env, s);
+  b.create();
+  Dut& d = *b.dut;
+  const unsigned fw = d.fine_w;
+  const double cycle = d.cycle_fs();
+  Line& up = b.link->line;
+  env.lines.push_back(std::make_unique<Line>());
+  Line& answers = *env.lines.back();
+  env.ports.push_back(std::make_unique<TxPort>());
+  TxPort& port = *env.ports.back();
+  port.line = &answers;
+  d.up_tx_port = &port;
+  int64_t edit_index = -1;
+  bool embedded = false;
+  b.hook([&](unsigned j, FramePlan& p) {
+    if (static_cast<int64_t>(j) == edit_index) embedded = embed_request(p.frame);
+  });
+  RiseLog rises;
+  rises.attach(d);
+  b.start();
+  b.enable();
+  CHECK(b.wait_lock(300) > 0, "no lock");
+  b.run_frames(4);
+
+  auto run_to = [&](double t_fs) {
+    env.run_until([&] { return static_cast<double>(env.now_fs()) >= t_fs; }, static_cast<int64_t>(50 * b.period_fs()));
+  };
+  const uint32_t guard = env.read(d, reg::kGuard);
+  const uint32_t win = env.read(d, reg::kWin);
+  const double rise_before = static_cast<double>(guard) + std::ceil(static_cast<double>(win) / (1u << fw));
+  const double shift = (rise_before - 1 - d.wake_fs / cycle + static_cast<double>(kInto)) * cycle;
+  double lead_nominal = 0;
+  const unsigned index = frame_ahead(env, b, shift + 2000 * cycle, &lead_nominal);
+  edit_index = index;
+  run_to(lead_nominal - shift - 1500 * cycle);
+  b.master->phase_fs = -shift;
+  env.run_until([&] { return find_frame(up, index) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
+  b.master->phase_fs = 0;
+  const int fi = find_frame(up, index);
+  if (fi < 0 || !embedded) {
+    report.fail("frame with the request not generated (embedded %d)", embedded);
+    return;
+  }
+  const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
+
+  // The request inside the frame decodes on its own
+  {
+    const std::vector<uint8_t>& chips = *up.frames[static_cast<size_t>(fi)].chips;
+    const std::vector<uint8_t> tail(chips.begin() + 2 * 38, chips.begin() + 2 * 70);
+    const Decoded q = decode_chips(tail, true, false);
+    CHECK(q.cls == kRxOk && q.frame.type == kCalReq, "test error: bits 38 to 69 are no CRC-valid CAL_REQ");
+  }
+
+  run_to(static_cast<double>(lead) - 1500 * cycle);
+  const Counts c0 = counts(env, d);
+  env.write(d, reg::kEvent, 0x3FFFF);
+  const size_t answered_from = answers.frames.size();
+  run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+  const double into = rises.into(d, lead, lead - static_cast<int64_t>(1500 * cycle));
+  report.figure("partial_req_into", into, "cycles into the frame");
+  CHECK(into > 12 * 37 + 6 && into < 12 * 38, "line delivered %.1f cycles into the frame, outside the low chip of bit "
+        "37", into);
+  const Counts c = counts(env, d);
+  const uint32_t ev = env.read(d, reg::kEvent);
+  const uint32_t st = b.status();
+  CHECK((ev & kRxErrors) == (1u << kEvCodeErr) && c.code == c0.code + 1 && c.crc == c0.crc &&
+            c.tdcmiss == c0.tdcmiss && c.winrej == c0.winrej && !(ev & (1u << kEvCap)),
+        "events 0x%05x, CODE_CNT +%u, CRC_CNT +%u, TDCMISS_CNT +%u, WINREJ_CNT +%u (section 4.3: the partial frame "
+        "is one code violation)", ev, c.code - c0.code, c.crc - c0.crc, c.tdcmiss - c0.tdcmiss, c.winrej - c0.winrej);
+  CHECK((ev & (1u << kEvMiss)) && c.miss == c0.miss + 1 && (st & 7) == kHoldover,
+        "MISS_CNT +%u, events 0x%05x, state %u (section 5.2: a miss, HOLDOVER)", c.miss - c0.miss, ev, st & 7);
+  env.check_registers(d, "after the partial frame");
+  env.run_fs(static_cast<int64_t>(2000 * cycle));
+  unsigned responses = 0;
+  for (size_t i = answered_from; i < answers.frames.size(); ++i) {
+    if (answers.frames[i].launched) ++responses;
+  }
+  report.figure("partial_req_responses", responses, "frames on up_tx_o");
+  CHECK(responses == 0, "%u frames sent on up_tx_o for the request inside the partial frame", responses);
+  env.write(d, reg::kEvent, 0x3FFFF);
+
+  // The next frame, on time, is accepted
+  env.run_until([&] { return find_frame(up, index + 1) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
+  const int fn = find_frame(up, index + 1);
+  if (fn < 0) {
+    report.fail("next frame not generated");
+    return;
+  }
+  run_to(static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs) + (kSyncCycles + 160) * cycle);
+  const uint32_t ev2 = env.read(d, reg::kEvent);
+  const uint32_t st2 = b.status();
+  CHECK((ev2 & (1u << kEvCap)) && !(ev2 & kRxErrors) && (st2 & 7) == kTrack,
+        "next frame not accepted, events 0x%05x, STATUS 0x%08x", ev2, st2);
+  env.check_registers(d, "after the next frame");
+  b.run_frames(2);
+}
+
 Register r1("link_enable_mid", link_enable_mid);
 Register r2("link_long_runs", link_long_runs);
 Register r3("link_dn_reject", link_dn_reject);
 Register r4("link_cal_hold", link_cal_hold);
+Register r5("link_partial_req", link_partial_req);
 
 }  // namespace
 
