@@ -159,9 +159,14 @@ be claimed yet.
   first hand-over updates meets 1 ns but moves the last lock from 180 to 236
   periods against 200, so neither was taken.
 - At 2 MHz with M = 221 (the largest M that the reset window allows there) a
-  module locks after 2,033 periods and tracks at 257 ps RMS over the 19 frames
-  after lock. The 200-period lock target cannot be met at that M by the
-  acquisition sequence, which needs about eight frames.
+  module locks after 2,033 periods against the 1,768 of eight frames and
+  tracks at 257 ps RMS over the 19 frames after lock. The 200-period lock
+  target cannot be met at that M by the acquisition sequence, which needs
+  about eight frames. The test writes P_NOM just before it sets CTRL.EN, so
+  the first window after the phase step misses (section 5.2 of the
+  specification) and a second phase step costs two frames. With one local
+  frame at the new P_NOM before the enable the module locks after 1,580
+  periods and tracks at 89 ps RMS.
 - The master-time unit keeps ten offset flops and a merged control bit that
   synthesis finds to be sign copies or constant. A version without them
   could not be related to its RTL by the equivalence check, so the unit is
