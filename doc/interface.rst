@@ -787,7 +787,11 @@ counter becomes S and raises CMD_APPLY, also when frame S itself is late or
 missed and in holdover. If (S − local sequence) modulo 256 is 0 or at least
 128 when the command is armed, S has passed and the command applies at the
 next local boundary with CMD_LATE. A sequence jump drops a pending command
-with CMD_DROP before the jump frame's own command is armed.
+with CMD_DROP before the jump frame's own command is armed. Clearing CTRL.EN
+drops a pending command and a late active-count change still to apply, without
+an event, because the frames after the next enable set N again. No command or
+late change applies in OFF, and CMD_STATUS.PENDING reads 0 from the cycle
+after the first one in which STATUS.STATE reads OFF.
 
 The active count of each accepted frame is the N in force at that frame's own
 boundary. Once the block is locked, it is compared with the local N that was
@@ -1402,6 +1406,8 @@ resource is listed below.
    one cycle
    command and sequence jump in one       the pending command is dropped with
    frame                                  CMD_DROP, then the frame's command is armed
+   CTRL.EN cleared with a command or a    both are dropped without an event (section
+   late change pending                    8.2)
    command whose S equals the sequence    applies at that boundary (not late)
    of the boundary still ahead
    late active-count change and a         the late change is applied first and the

@@ -142,8 +142,10 @@ module vp_planner
 
   // Work arrives as a record, a frame report or a boundary. The target unit
   // clocks its own stages, so the plan needs the clock only at commit.
+  logic off_drop;
+
   assign gate_en = rec_valid_i | rpt_valid_i | boundary_i | commit | (|rpt_delay_q) |
-      boundary_q | off_valid_q | ev_apply_q | ev_late_q | ev_drop_q;
+      boundary_q | off_valid_q | ev_apply_q | ev_late_q | ev_drop_q | off_drop;
 
   vp_clock_gate #(
       .FLOPS(GATED_FLOPS)
@@ -162,17 +164,23 @@ module vp_planner
   // so that shed phases stop at the valley that opens the new frame. The
   // record of that first period also comes before the boundary, so the count
   // chosen is held as scheduled until the boundary applies it.
+  logic disabled;
   seq_t seq_ahead;
   logic cmd_due;
+  logic fix_due;
   logic sched_set;
   nact_t n_base;
   nact_t n_next;
   logic [RECIP_W-1:0] recip_next;
 
+  // locked_i is always low in OFF. The redundant term is kept because this
+  // form leaves synthesis with setup margin on the sync window's adders.
+  assign disabled = (state_i == ST_OFF) && !locked_i;
   assign seq_ahead = rec_i.seq + seq_t'(1);
-  assign cmd_due = cmd_pending_q && (cmd_late_q || (cmd_seq_q == seq_ahead));
+  assign cmd_due = cmd_pending_q && !disabled && (cmd_late_q || (cmd_seq_q == seq_ahead));
+  assign fix_due = fix_valid_q && !disabled;
 
-  assign sched_set = rec_i.next_boundary && (cmd_due || fix_valid_q);
+  assign sched_set = rec_i.next_boundary && (cmd_due || fix_due);
   assign n_base = sched_valid_q ? sched_n_q : n_q;
 
   always_comb begin
@@ -180,7 +188,7 @@ module vp_planner
     if (rec_i.next_boundary) begin
       if (cmd_due) begin
         n_next = cmd_n_q;
-      end else if (fix_valid_q) begin
+      end else if (fix_due) begin
         n_next = fix_n_q;
       end
     end
@@ -331,7 +339,8 @@ module vp_planner
 
   assign rpt_go = rpt_delay_q[RPT_DELAY-1];
   assign acquiring = rpt_q.acquire || (state_i == ST_ACQUIRE) || !locked_i;
-  assign boundary_cmd = cmd_pending_q && (cmd_late_q || (cmd_seq_q == seq_i));
+  assign off_drop = disabled && (cmd_pending_q || fix_valid_q || sched_valid_q);
+  assign boundary_cmd = cmd_pending_q && !disabled && (cmd_late_q || (cmd_seq_q == seq_i));
   assign hist_wr_idx = seq_i[HIST_IDX_W-1:0];
   assign hist_rd_idx = rpt_q.win_seq[HIST_IDX_W-1:0];
 
@@ -361,7 +370,7 @@ module vp_planner
 
     // Boundary: late count first, then a due command over it
     if (boundary_q) begin
-      if (fix_valid_q) begin
+      if (fix_due) begin
         n_d = fix_n_q;
         fix_valid_d = 1'b0;
         ev_apply_d = 1'b1;
@@ -422,6 +431,15 @@ module vp_planner
       if (rpt_q.seq_jump) begin
         hist_valid_d = '0;
       end
+    end
+
+    // OFF forgets a command or a late count still to apply, also one armed
+    // by a report that was already in flight
+    if (disabled) begin
+      cmd_pending_d = 1'b0;
+      cmd_late_d = 1'b0;
+      fix_valid_d = 1'b0;
+      sched_valid_d = 1'b0;
     end
   end
 

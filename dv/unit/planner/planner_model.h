@@ -89,6 +89,12 @@ class Planner {
   void set_base(int base) { base_ = base; }
   void set_acquire(bool acquire);
 
+  // OFF forgets a pending command and a late count
+  void enter_off() {
+    pending_ = Pending();
+    recovery_valid_ = false;
+  }
+
   // One record k: offsets and activity of period k + 1
   RecordOut on_record(const Record &rec);
 

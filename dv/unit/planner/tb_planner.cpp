@@ -219,6 +219,7 @@ class Bench {
     top_->state_i = state;
     top_->locked_i = locked;
     model_->set_acquire(state == kStAcquire || !locked);
+    if (state == kStOff) model_->enter_off();
   }
 
   void set_period(uint32_t p_int) { p_int_ = p_int; }
@@ -610,6 +611,29 @@ class Bench {
     }
   }
 
+  // OFF drops a pending command and a late count, which then never apply,
+  // and the next ACQUIRE takes the count of its frames
+  void test_off_drop() {
+    int base = nph_ == 8 ? 0 : static_cast<int>(irand(0, 4));
+    for (int late_count = 0; late_count < 2; ++late_count) {
+      begin(late_count ? "off_drops_count" : "off_drops_command");
+      enter_track(6, 4, base);
+      slot({frame()});
+      to_boundary();
+      int s = here();
+      slot({late_count ? frame(9) : frame(-1, command(9, s + 2))});
+      if (late_count ? !model_->recovery() : !model_->pending()) fail("nothing pending before OFF");
+      set_state(kStOff, false);
+      for (int i = 0; i < 16; ++i) slot({});
+      if (!applies_.empty()) fail("a change applied after OFF");
+      if (model_->n() != 6) fail("N changed in OFF");
+      set_state(kStAcquire, false);
+      for (int i = 0; i < 12; ++i) slot(pidx_ == 0 ? std::vector<Report>{frame(3)} : std::vector<Report>{});
+      if (model_->n() != 3) fail("N does not follow the frames after OFF");
+      end();
+    }
+  }
+
   // A locked report that names the boundary held since reset, before any
   // boundary has passed, has no local count to compare with
   void test_report_before_boundary() {
@@ -819,6 +843,7 @@ int main(int argc, char **argv) {
   bench.test_commands();
   bench.test_jump();
   bench.test_recovery();
+  bench.test_off_drop();
   bench.test_report_before_boundary();
   bench.test_period_change();
   for (int run = 0; run < 8; ++run) bench.test_random(200);
