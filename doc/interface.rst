@@ -756,25 +756,33 @@ N is 0 after reset, so no phase is active until a frame has been accepted. In
 ACQUIRE, N takes each accepted frame's active count at once, and every active
 phase sits at its target. Whether a plan places the active phases at their
 targets at once or re-spreads them (section 8.3) is decided by the state in
-the cycle in which the plan's record arrives, 4 cycles after the one that the
-reference commit point ends. A plan made in ACQUIRE, while the block is not
-locked, or after a plan with N = 0 places them at their targets at once, added
-phases included, without the wait D of section 8.3. A plan made while the
-block is locked outside ACQUIRE re-spreads a change of N, also a change taken
-in ACQUIRE from the frame that locks the block, so that no offset jumps once
-gates may run.
+the cycle of the plan's record, which for a commit point comes 4 cycles after
+the one that the commit point ends. A plan made in ACQUIRE, while the block is
+not locked, or after a plan with N = 0 places them at their targets at once,
+added phases included, without the wait D of section 8.3. A plan made while
+the block is locked outside ACQUIRE re-spreads a change of N, also a change
+taken in ACQUIRE from the frame that locks the block, so that no offset jumps
+once gates may run.
 
-The phases and offsets of period k + 1 are planned at the reference commit
-point of Z(k) (section 7.2) from the N in force there, or from the N that the
-boundary at Z(k + 1) applies (section 8.2). A count taken after that commit
-point, as from a frame accepted in ACQUIRE, applies from the next plan. The
+The planner makes one plan from each reference record (section 7.2), and the
+record of the reference commit point of Z(k) plans the phases and offsets of
+period k + 1. A plan takes the N that STATUS.N reads in the cycle of its
+record, or the N that the boundary at the end of the record's period applies
+(section 8.2). The records that a phase step, a re-step or a frequency step
+sends make plans in the same way. STATUS.N reads the active count of an
+accepted frame, which N takes at once in ACQUIRE, from cycle R + 9, where R is
+the cycle in which the frame is reported, and CMD_STATUS shows the frame's
+command from the same cycle. For a frame that takes a phase step, a re-step
+or a frequency step, that cycle is S + 7, where S is the cycle of the step
+(section 7.2). A count taken after a record applies from the next plan. The
 plan runs phase i when g < N for that N, except that in a re-spread an added
 phase runs only from the period k_a + D in which it starts (section 8.3),
 while a shed phase leaves at k_a. PHASE_STATUS.ACTIVE shows the phases that
-the last plan runs, in every state, from the cycle 12 cycles after the one
-that the commit point ends, that is 36 cycles before the cycle that holds
-Z(k), until the same cycle of the next plan. Whether a phase has gates running
-is shown in PHASE_STATUS.RUNNING (section 10.3).
+the last plan runs, in every state, from 8 cycles after the cycle of its
+record until the same cycle of the next plan. For the record of a commit point
+this is 12 cycles after the cycle that the commit point ends, that is 36
+cycles before the cycle that holds Z(k). Whether a phase has gates running is
+shown in PHASE_STATUS.RUNNING (section 10.3).
 
 8.2 Phase-count commands
 ------------------------
