@@ -1002,8 +1002,9 @@ round toward minus infinity as in section 6.1.
    3     corr_out = corr + HOP + res_c, clamped to 0 .. 2^24 − 1
    ====  ====================================================================
 
-HOP is the hop delay in use (HOP_DELAY). y and HOP are taken 22 cycles
-before the launch. The downstream hop calibration is complete once a run has
+HOP is the hop delay in use (HOP_DELAY). y, HOP and whether the downstream
+hop calibration is complete are taken 22 cycles before the launch, so a frame
+never carries CORR_VALID with the hop delay in use before the run was done. The downstream hop calibration is complete once a run has
 been done since reset (section 12.3), and while HOP_DEFAULT is not zero. The
 type,
 sequence, active count and command fields are sent unchanged.
@@ -1112,7 +1113,17 @@ delay in use is HOP_DEFAULT, and a write to HOP_DEFAULT applies at once.
 
 A run starts in a cycle in which CAL_BUSY is clear, CAL_BUSY is set from the
 next cycle, and the run raises its event in the first cycle in which
-CAL_BUSY is clear again. CAL_CTRL.START takes effect in the cycle after the
+CAL_BUSY is clear again.
+
+A done run takes its hop delay into use, sets STATUS.CAL_DONE, clears
+CAL_BUSY and raises CAL_DONE in cycle R + 32 + FINE_W, where R is the cycle
+in which its last good response is reported. This holds when the master-time
+conversion of the hop delay is not interrupted. The forwarder and the
+responder share the conversion unit and go first, and each of their
+conversions that starts during the hop delay's conversion delays it by at
+most 43 + FINE_W cycles. At most one of each can start, so the cycle is at
+most R + 118 + 3·FINE_W. The new hop delay is then carried by every SYNC
+frame launched 22 cycles or more after that cycle (section 12.1). CAL_CTRL.START takes effect in the cycle after the
 access phase of its write. It starts a run when CAL_BUSY is clear in that
 cycle and is ignored otherwise.
 

@@ -79,6 +79,7 @@ module vp_forwarder
     time_t             ts_lead;
     logic [BASE_W-1:0] base;
     corr_t             corr;
+    logic              hop_valid;
     logic              req_pend;
     logic              req_sync;
     seq_t              req_tag;
@@ -178,10 +179,12 @@ module vp_forwarder
       end
 
       // The transmitter stays free once seen free, so the launch is
-      // LAUNCH_LEAD cycles ahead
+      // LAUNCH_LEAD cycles ahead. CORR_VALID is taken with the hop delay, so
+      // that a run that ends in the last 22 cycles never validates the old one.
       FWD_WAIT: begin
         if (operand_load) begin
-          fwd_d.state = FWD_MUL;
+          fwd_d.state     = FWD_MUL;
+          fwd_d.hop_valid = cal_valid_i;
         end
       end
 
@@ -269,7 +272,7 @@ module vp_forwarder
     tx_frame = '0;
     if (fwd_q.state == FWD_SEND) begin
       tx_frame             = fwd_q.frame;
-      tx_frame.corr_valid  = fwd_q.frame.corr_valid && cal_valid_i;
+      tx_frame.corr_valid  = fwd_q.frame.corr_valid && fwd_q.hop_valid;
       tx_frame.cal_follows = fwd_q.req_pend || cal_busy_i;
       tx_frame.corr        = fwd_q.corr;
     end else begin
