@@ -276,9 +276,25 @@ The receiver accepts a new leading edge from 21 cycles after the previous
 frame's last chip, three cycles before the end of the MIN_GAP_BITS gap, to
 absorb sampler slip and jitter. After a rejected frame it takes a new leading
 edge only once the line has been low for 16 cycles. It does not respond to a rising
-transition that comes while its enable is low, and when the enable rises in
-the middle of a frame the partial frame is rejected as a code violation. A
-frame in progress when the enable falls is abandoned without a report.
+transition that comes while its enable is low. The line counts as idle once
+it has been low for 16 cycles at the receiver's input, counted also while the
+enable is low. When the enable rises while the line is not idle, a rising
+transition that comes before the line is idle again opens a partial frame,
+which is rejected as a code violation. A frame in progress when the enable
+falls is abandoned without a report.
+
+The front end needs a wake-up time after its enable rises, which GUARD
+covers ahead of a window (section 5.2). A front end that holds its output low
+while it wakes up hides the start of a frame in progress, and the receiver
+then sees idle line and takes the next rising transition as a leading edge.
+When that transition is the frame's own leading edge, delayed by the
+wake-up, the frame is decoded with a timestamp that is late by up to the
+wake-up time. When it lies inside the frame, the rest is decoded as a frame
+of its own. Such a fragment is normally rejected for a code violation, a
+malformed field or its CRC, but it is accepted when it happens to form a
+CRC-valid frame. For a frame inside its window GUARD keeps both cases away in
+TRACK and HOLDOVER. When the enable rises on entry to ACQUIRE after CTRL.EN
+is set, or on entry to LOS, nothing keeps a frame out of the wake-up time.
 
 Each frame that the upstream receiver rejects raises exactly one error, in
 this order of precedence: TDC_MISS (no TDC report), CODE_ERR (code violation,
