@@ -144,6 +144,11 @@ chain of modules. They are listed below with the targets they measure.
                        on the delay-line edges
    fault               gates off within FAULT_OFF_CYCLES, restart at the first valley
                        after the latch clears
+   fault_clear_commit  16 FAULT clears with the access swept from three cycles before
+                       to four cycles after a phase's commit point: the phase
+                       restarts at the valley whose commit point ends two or more
+                       cycles after the access, as section 11 states, and at the next
+                       one otherwise, with no overlap and no ILOCK
    los                 LOS forces the gates off, then reacquisition
    reset_mid           reset alone in mid-traffic, gate outputs in reset (S1), an APB
                        access and a duty beat in the first cycle after reset

@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <string>
 
 #include "testbench.h"
 
@@ -581,6 +582,114 @@ void catchup_step(Env& env) {
   CHECK(b.check_overlap(0, env.now_fs()) == 0, "complementary legs overlap");
 }
 
+// =============================================================================
+// FAULT clear against the phase's commit point
+// =============================================================================
+
+// The latch is cleared by a write whose access cycle a is swept from three
+// cycles before to four cycles after the commit point of the phase's next
+// valley. A commit point that ends in cycle a + 2 or later sees the latch
+// clear (Violet-PWM Interface Specification, section 11), so the phase starts
+// at that valley, and otherwise at the one after it.
+void fault_clear_commit(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  all_phases(b, false);
+  Dut& d = *b.dut;
+  const unsigned phase = d.nph > 1 ? 1 : 0;
+  const int64_t period = static_cast<int64_t>(env.read(d, reg::kPeriodInt));
+
+  // Cycles from the request to the access of an APB transfer
+  int64_t latency = -1;
+  {
+    std::shared_ptr<ApbOp> op;
+    int64_t issued = -1;
+    d.per_cycle.push_back([&](Dut& x) {
+      if (!op) {
+        issued = x.coarse();
+        op = x.apb(false, reg::kId);
+      }
+    });
+    env.run_until([&] { return op && op->done; }, 10 * kUs);
+    d.per_cycle.clear();
+    latency = op->cycle - issued;
+  }
+  CHECK(latency >= 0 && latency < 8, "APB access %lld cycles after its request", static_cast<long long>(latency));
+
+  unsigned trials = 0, bad = 0;
+  unsigned seen[2] = {0, 0};
+  unsigned near[4] = {0, 0, 0, 0};
+  for (int trial = 0; trial < 16; ++trial) {
+    const int64_t lead = 3 - trial % 8;
+
+    // Latch set by a short fault pulse
+    const int64_t t = env.now_fs();
+    d.fault(t + 100 * kNs, phase, true);
+    d.fault(t + 400 * kNs, phase, false);
+    env.run_fs(kUs);
+    CHECK((env.read(d, reg::kFault) >> phase) & 1u, "trial %d: fault latch not set", trial);
+
+    // Next valley from the last one committed
+    const size_t known = d.model->phase_valleys(phase).size();
+    env.run_until([&] { return d.model->phase_valleys(phase).size() > known; }, 4 * kUs);
+    const int64_t last = d.model->phase_valleys(phase).back();
+    const int64_t commit_pred = ((last + period) >> d.fine_w) - kCommitLead;
+
+    // Clear written so that its access falls lead cycles before that commit point
+    std::shared_ptr<ApbOp> op;
+    d.per_cycle.push_back([&](Dut& x) {
+      if (!op && x.coarse() + latency >= commit_pred - lead) op = x.apb(true, reg::kFault, 1u << phase);
+    });
+    env.run_until([&] { return op && op->done; }, 4 * kUs);
+    d.per_cycle.clear();
+    env.run_cycles(d, 3 * period >> d.fine_w);
+
+    // First valley whose commit point ends at or after the access
+    const int64_t access = op->cycle;
+    const std::vector<int64_t> valleys = d.model->phase_valleys(phase);
+    size_t k = 0;
+    while (k < valleys.size() && (valleys[k] >> d.fine_w) - kCommitLead < access) ++k;
+    if (k + 2 >= valleys.size()) {
+      report.fail("trial %d: no valley after the clear in cycle %lld", trial, static_cast<long long>(access));
+      continue;
+    }
+    const int64_t commit_end = (valleys[k] >> d.fine_w) - kCommitLead;
+    const bool at_first = commit_end >= access + 2;
+    const size_t want = at_first ? k : k + 1;
+
+    // Valley of the period that holds the first turn-on after the access
+    int64_t first_on = -1;
+    for (unsigned side = 0; side < 2; ++side) {
+      for (const GateEdge& g : d.legs[2 * phase + side]) {
+        if (g.level && (g.fine_t >> d.fine_w) > access && (first_on < 0 || g.fine_t < first_on)) first_on = g.fine_t;
+      }
+    }
+    size_t got = 0;
+    while (got + 1 < valleys.size() && valleys[got + 1] <= first_on) ++got;
+    ++trials;
+    ++seen[at_first ? 1 : 0];
+    if (commit_end - access < 4) ++near[commit_end - access];
+    if (first_on < 0 || got != want) {
+      ++bad;
+      report.fail("trial %d: clear in cycle %lld, commit point of the next valley ends in cycle %lld: the phase "
+                  "starts at valley %+lld, expected %+lld",
+                  trial, static_cast<long long>(access), static_cast<long long>(commit_end),
+                  static_cast<long long>(got) - static_cast<long long>(k),
+                  static_cast<long long>(want) - static_cast<long long>(k));
+    }
+  }
+  report.figure("fault_clear_trials", trials, "clears");
+  report.figure("fault_clear_start_same", seen[1], "clears two or more cycles before the commit point");
+  report.figure("fault_clear_start_next", seen[0], "clears later");
+  for (unsigned n = 0; n < 4; ++n) {
+    report.figure(("fault_clear_at_commit_minus_" + std::to_string(n)).c_str(), near[n], "clears");
+  }
+  CHECK(near[1] >= 1 && near[2] >= 1, "no clear one (%u) or two (%u) cycles before a commit point", near[1], near[2]);
+  CHECK(bad == 0, "%u of %u restarts at the wrong valley", bad, trials);
+  CHECK(!(env.read(d, reg::kEvent) & (1u << kEvIlock)), "ILOCK raised");
+  CHECK(b.check_overlap(0, env.now_fs()) == 0, "complementary legs overlap");
+}
+
 Register r1("axis", axis);
 Register r2("pulses", pulses);
 Register r3("no_overlap", no_overlap);
@@ -591,6 +700,7 @@ Register r7("reset_leg_on", reset_leg_on);
 Register r8("cal_idle_after_reset", cal_idle_after_reset);
 Register r9("sawtooth_start", sawtooth_start);
 Register r10("catchup_step", catchup_step);
+Register r11("fault_clear_commit", fault_clear_commit);
 
 }  // namespace
 
