@@ -397,7 +397,21 @@ window raises WIN_REJ and counts in WINREJ_CNT. The window is open from the
 cycle in which its enable rises, GUARD cycles before the cycle that holds
 pred − W_eff, also in ACQUIRE, where the enable itself stays high. A
 CRC-valid SYNC frame reported after the window is started but before it opens
-is ignored and raises no WIN_REJ. Every window ends with exactly one outcome:
+is ignored and raises no WIN_REJ.
+
+The hold of a window waits only for a frame whose leading edge the receiver
+takes while the window is open. The receiver takes a leading edge in cycle
+n + 3, where n is the coarse part of its timestamp, and in n + 2 or n + 4
+when the edge lies close to a sampling instant. A frame taken before the
+window opens can reach it only where the enable is already high, as in
+ACQUIRE and LOS or during a calibration exchange. Such a frame does not hold
+the window, which then ends as if no leading edge had been seen, although the
+enable stays high until the frame is reported. The frame is judged as any
+other when it is reported while the window is open. When it is reported
+after the window has ended, it meets no window, and in ACQUIRE it then takes
+the new phase step that follows a miss (section 5.3).
+
+Every window ends with exactly one outcome:
 
 * update: an accepted frame with CORR_VALID set,
 * no update: an accepted frame with CORR_VALID clear, or
@@ -561,7 +575,8 @@ The window decides an accepted frame in cycle D = R + 3, where R is the cycle
 in which the receiver reports the frame (section 4.3). A miss is decided in
 the cycle after its hold ends. That is D = R + 3 when the hold ends with the
 report of a rejected frame, and D = C + RX_HOLD + 1 when no leading edge was
-seen, where C is the cycle that holds pred + W_eff. These values apply
+taken while the window was open (section 5.2), where C is the cycle that holds
+pred + W_eff. These values apply
 whenever the previous window's job is done, which the rule on M·T of section
 16 ensures. The servo takes the job in cycle D + 1 and writes the staged
 period word at the clock edge that ends the cycle given in the table below. A

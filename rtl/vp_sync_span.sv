@@ -79,7 +79,8 @@ module vp_sync_span
     SP_ARMED   = 4'd6,
     SP_OPEN    = 4'd7,
     SP_HOLD    = 4'd8,
-    SP_DONE    = 4'd9
+    SP_DONE    = 4'd9,
+    SP_PRIOR   = 4'd10
   } span_state_e;
 
   // ===========================================================================
@@ -165,7 +166,7 @@ module vp_sync_span
 
   // Equality compares are the only logic that runs while a window is armed
   assign hit_on = (state_q == SP_ARMED) && (coarse_i == on_cycle_q);
-  assign hit_off = (state_q == SP_OPEN) && (coarse_i == off_cycle_q);
+  assign hit_off = (state_q inside {SP_OPEN, SP_PRIOR}) && (coarse_i == off_cycle_q);
 
   // Late window: signed distances registered once the targets are known, and
   // read a cycle later, when a distance of -1 means now. The time is taken from
@@ -176,7 +177,7 @@ module vp_sync_span
   assign off_due = !off_diff_q[COARSE_W-1] || (off_diff_q == '1);
 
   // A CRC-valid SYNC frame reported while the window or its hold runs
-  assign in_span = (state_q == SP_OPEN) || (state_q == SP_HOLD);
+  assign in_span = (state_q inside {SP_OPEN, SP_PRIOR, SP_HOLD});
   assign in_window = time_le(lo_q, ts_i) && time_le(ts_i, hi_q);
   assign accept = judge_i && sync_ok_i && in_span && in_window;
 
@@ -250,11 +251,16 @@ module vp_sync_span
         state_d = SP_CHECK;
       end
 
+      // A frame already in decode when the window opens was taken before it,
+      // so it never holds the window past its end
       SP_CHECK: begin
-        if (off_due) begin
+        if (off_due && hold_i) begin
+          accept_d = 1'b0;
+          state_d  = SP_DONE;
+        end else if (off_due) begin
           state_d = SP_HOLD;
         end else if (on_due) begin
-          state_d = SP_OPEN;
+          state_d = hold_i ? SP_PRIOR : SP_OPEN;
         end else begin
           state_d = SP_ARMED;
         end
@@ -262,6 +268,15 @@ module vp_sync_span
 
       SP_ARMED: begin
         if (hit_on) begin
+          state_d = hold_i ? SP_PRIOR : SP_OPEN;
+        end
+      end
+
+      SP_PRIOR: begin
+        if (accept || hit_off) begin
+          accept_d = accept;
+          state_d  = SP_DONE;
+        end else if (!hold_i) begin
           state_d = SP_OPEN;
         end
       end
@@ -363,13 +378,13 @@ module vp_sync_span
   logic clk_gated;
 
   assign waiting = (state_q == SP_IDLE) || (state_q == SP_ARMED) || (state_q == SP_OPEN) ||
-      (state_q == SP_HOLD);
+      (state_q == SP_PRIOR) || (state_q == SP_HOLD);
 
   // Open for records, reports, compare hits and restarts, and while an outcome
   // waits for its hand-over
   assign gate_en = !waiting || rec_valid_i || judge_i || hit_on || hit_off || flush_i || flush_q ||
       ((state_q == SP_IDLE) && active_i && ready_i && !flush_q && (queue_cnt_q != '0)) ||
-      ((state_q == SP_HOLD) && !hold_i) || abort_i || load_i;
+      ((state_q inside {SP_PRIOR, SP_HOLD}) && !hold_i) || abort_i || load_i;
 
   vp_clock_gate #(
       .FLOPS(GATED_FLOPS)
@@ -436,7 +451,7 @@ module vp_sync_span
   // Outputs
   // ===========================================================================
 
-  assign open_next_o = (state_d == SP_OPEN);
+  assign open_next_o = (state_d inside {SP_OPEN, SP_PRIOR});
   assign in_span_o = in_span;
   assign win_rej_o = judge_i && sync_ok_i && in_span && !in_window;
   // The acknowledge is registered, and the outcome counts as taken from then on
@@ -477,7 +492,7 @@ module vp_sync_span
   `VP_ASSERT(a_ack_when_done, ack_i |-> done_o, clk_i, rst_ni)
   `VP_ASSERT(a_done_stable, done_o && !ack_i && !abort_i |=> done_o && $stable(accept_o), clk_i,
              rst_ni)
-  `VP_ASSERT(a_state_legal, state_q <= SP_DONE, clk_i, rst_ni)
+  `VP_ASSERT(a_state_legal, state_q <= SP_PRIOR, clk_i, rst_ni)
   `VP_ASSERT(a_dist_timing, (state_q == SP_DIST) |-> (coarse_i == start_q + START_TO_DIST), clk_i,
              rst_ni)
 
