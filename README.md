@@ -102,7 +102,7 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Eight modules, 32 phases | every module locked, carriers at g·T/32, 1 ns peak | locked by 180 periods, sequences agree, valleys in order, 1,009 to 1,188 ps worst valley error (missed, see known issues) | sys/chain_8 |
 | Holdover error after 16 missed frames | under 1 ns | 54 ps peak, 26 ps RMS | sys/holdover_16 |
 | Lock, tracking and holdover at 100 kHz, M = 1 / M = 11 | under 200 periods, 250 ps RMS, 1 ns | 9 / 90 periods, 106 / 69 ps RMS, holdover 35 / 57 ps | sys/range_100k_m1, sys/range_100k_m11 |
-| Lock, tracking and holdover at 2 MHz, M = 9 / M = 221 | under 200 periods, 250 ps RMS, 1 ns | 108 / 2,033 periods, 74 / 257 ps RMS, holdover 33 / 173 ps (M = 221 missed, see known issues) | sys/range_2m_m9, sys/range_2m_m221 |
+| Lock, tracking and holdover at 2 MHz, M = 9 / M = 221 | under 200 periods, 250 ps RMS, 1 ns | 108 / 1,813 periods, 74 / 89 ps RMS, holdover 33 / 77 ps (M = 221 lock missed, see known issues) | sys/range_2m_m9, sys/range_2m_m221 |
 | Calibrated minus true hop delay, 8 exchanges, FINE_W = 4 / 5 / 6 | section 12.4 bound, 249 ps at FINE_W = 5 | without jitter 6 / 14 / 10 ps worst, with 200 ps RMS jitter 141 / 100 / 84 ps worst | sys/cal_sweep |
 | Phase count 8 to 3, two modules | within 32 periods, pulses within one fine step | 27 periods, 0 fine steps | sys/respread_8_3 |
 | Phase count 3 to 8, and 2 to 16 then 15 during the re-spread | no collision, pulses within one fine step | 29 and 36 periods, 0 fine steps | sys/respread_3_8, sys/respread_2_16_15 |
@@ -159,14 +159,13 @@ be claimed yet.
   first hand-over updates meets 1 ns but moves the last lock from 180 to 236
   periods against 200, so neither was taken.
 - At 2 MHz with M = 221 (the largest M that the reset window allows there) a
-  module locks after 2,033 periods against the 1,768 of eight frames and
-  tracks at 257 ps RMS over the 19 frames after lock. The 200-period lock
-  target cannot be met at that M by the acquisition sequence, which needs
-  about eight frames. The test writes P_NOM just before it sets CTRL.EN, so
-  the first window after the phase step misses (section 5.2 of the
-  specification) and a second phase step costs two frames. With one local
-  frame at the new P_NOM before the enable the module locks after 1,580
-  periods and tracks at 89 ps RMS.
+  module locks after 1,813 periods against the 1,768 of eight frames. The
+  200-period lock target cannot be met at that M by the acquisition
+  sequence, which needs about eight frames. The test writes P_NOM just before
+  it sets CTRL.EN, so the first window after the phase step misses (section
+  5.2 of the specification) and a second phase step costs a frame. With one
+  local frame at the new P_NOM before the enable the module locks after 1,580
+  periods.
 - The master-time unit keeps ten offset flops and a merged control bit that
   synthesis finds to be sign copies or constant. A version without them
   could not be related to its RTL by the equivalence check, so the unit is
