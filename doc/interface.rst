@@ -819,18 +819,23 @@ shown in PHASE_STATUS.RUNNING (section 10.3).
 ------------------------
 
 A valid command (new N at sequence S) in an accepted frame is armed. The
-master carries a command in the frames before S and not in frame S itself. A repeat
-of the pending command changes nothing, and a different one replaces it. The
-command applies at the local frame boundary at which the local sequence
-counter becomes S and raises CMD_APPLY, also when frame S itself is late or
-missed and in holdover. If (S − local sequence) modulo 256 is 0 or at least
-128 when the command is armed, S has passed and the command applies at the
-next local boundary with CMD_LATE. A sequence jump drops a pending command
-with CMD_DROP before the jump frame's own command is armed. Clearing CTRL.EN
-drops a pending command and a late active-count change still to apply, without
-an event, because the frames after the next enable set N again. No command or
-late change applies in OFF, and CMD_STATUS.PENDING reads 0 from the cycle
-after the first one in which STATUS.STATE reads OFF.
+master carries a command in the frames before S and not in frame S itself. A
+repeat of the pending command changes nothing, and a different one replaces
+it. The command applies at the local frame boundary at which the local
+sequence counter becomes S and raises CMD_APPLY, also when frame S itself is
+late or missed and in holdover. If (S − local sequence) modulo 256 is 0 or at
+least 128 when the command is armed, S has passed and the command applies at
+the next local boundary with CMD_LATE. The command is armed in the cycle
+before CMD_STATUS shows it (section 8.1), against the sequence that STATUS.SEQ
+reads in that cycle. The planner applies a boundary's command one cycle after
+STATUS.SEQ first reads the boundary's sequence, so a command armed in that
+first cycle counts as late but still applies at that boundary, with CMD_LATE.
+A sequence jump drops a pending command with CMD_DROP before the jump frame's
+own command is armed. Clearing CTRL.EN drops a pending command and a late
+active-count change still to apply, without an event, because the frames after
+the next enable set N again. No command or late change applies in OFF, and
+CMD_STATUS.PENDING reads 0 from the cycle after the first one in which
+STATUS.STATE reads OFF.
 
 The active count of each accepted frame is the N in force at that frame's own
 boundary. Once the block is locked, it is compared with the local N that was
@@ -1460,6 +1465,8 @@ resource is listed below.
    late change pending                    8.2)
    command whose S equals the sequence    applies at that boundary (not late)
    of the boundary still ahead
+   command armed in the first cycle in    applies at that boundary, with CMD_LATE
+   which STATUS.SEQ reads its S           (section 8.2)
    late active-count change and a         the late change is applied first and the
    command due at one boundary            command after it
    forwarded frame and calibration        the forwarded frame goes first, the request
