@@ -957,6 +957,11 @@ A phase that stops running at a valley has both legs forced off from that
 valley. A fault, LOS, OFF or a cleared CTRL.GATE_EN forces both legs off at
 once (section 11), and the phase restarts at a later valley.
 
+PHASE_STATUS.RUNNING shows which phases run. A bit is set from 2 cycles
+before the cycle that holds the valley at which the phase starts, and cleared
+from 2 cycles before the cycle that holds the valley at which it stops. A
+force clears it no later than the gate ports show the forced-off value.
+
 10.4 Gate outputs
 -----------------
 
