@@ -1287,10 +1287,14 @@ error. Fields not listed read as 0.
 Access types are RW (read and write), RO (read only), W1C (write 1 to clear a
 bit), WC (any write clears the register, whatever ``pstrb_i`` holds) and W1S
 (write 1 to start, reads 0). Read data is driven combinationally from
-``paddr_i`` in the access phase. P_NOM_FRAC reads the value last written to it,
-which takes effect with the next P_NOM_INT write. Signed fields narrower than
-32 bits read with 0 in the bits above them. PHASE_STATUS.ACTIVE shows the
-phases that the planner's last plan runs (section 8.1).
+``paddr_i`` in the access phase. It is the value that the register holds in
+the access cycle, so a change that the block makes in that cycle is read from
+the next access on. A write changes the register at the end of its access
+cycle, except that a fault latch clears a cycle later (section 11). P_NOM_FRAC
+reads the value last written to it, which takes effect with the next P_NOM_INT
+write. Signed fields narrower than 32 bits read with 0 in the bits above them.
+PHASE_STATUS.ACTIVE shows the phases that the planner's last plan runs
+(section 8.1).
 
 13.2 Map
 --------
