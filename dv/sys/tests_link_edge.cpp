@@ -161,23 +161,55 @@ struct RiseLog {
 
 struct Spot {
   const char* name;
-  int64_t into;     // cycles into the frame at which the front end delivers the line
+  unsigned from;    // first chip searched for the fragment's leading edge
   int64_t lo, hi;   // field bounds in cycles
 };
 
 // The field bounds are those of section 4.2: preamble bits 0 to 3, payload
 // bits 4 to 61, CRC bits 62 to 77
-const Spot kSpots[] = {{"preamble", 24, 0, 48}, {"payload", 400, 48, 744}, {"CRC", 820, 744, kSyncCycles}};
+const Spot kSpots[] = {{"preamble", 2, 0, 48}, {"payload", 66, 48, 744}, {"CRC", 136, 744, kSyncCycles}};
+
+// Leading edge of the fragment that the receiver takes, as the first rising
+// chip boundary from a chip on, with the error its decode must raise. A
+// fragment that would decode as a CRC-valid frame is passed over.
+struct Fragment {
+  unsigned chip = 0;
+  unsigned error = kEvCodeErr;
+};
+
+Fragment fragment_at(const std::vector<uint8_t>& chips, unsigned from) {
+  for (unsigned c = std::max(1u, from); c < chips.size(); ++c) {
+    if (chips[c - 1] || !chips[c]) continue;
+    const std::vector<uint8_t> rest(chips.begin() + c, chips.end());
+    const Decoded q = decode_chips(rest, true, false);
+    if (q.cls == kRxOk) continue;
+    return {c, q.cls == kRxCrcErr ? kEvCrcErr : kEvCodeErr};
+  }
+  return {};
+}
+
+// Chips of the master's frame j as the link will send it
+std::vector<uint8_t> master_chips(const Bench& b, unsigned j) {
+  Frame f;
+  f.corr_valid = b.link->corr_valid;
+  f.seq = (b.master->seq0 + j + static_cast<unsigned>(b.link->seq_skip)) & 0xFF;
+  f.n_active = b.master->n_active;
+  f.corr = b.link->hop_correction();
+  return manchester(encode_bits(f));
+}
 
 // =============================================================================
 // Receiver enabled inside a frame
 // =============================================================================
 
-// A partial frame is rejected as a code violation (section 4.3): it raises
-// CODE_ERR once and nothing else, is neither accepted nor forwarded, and the
-// next whole frame is taken normally. CTRL.EN set inside a frame covers
-// ACQUIRE, where the enable follows CTRL.EN, and a frame moved ahead of its
-// window covers TRACK, where the enable rises at the window (section 5.2).
+// The harness front end holds its output low while it wakes up, so the
+// receiver sees idle line and takes the next rising transition inside the
+// frame as a leading edge (section 4.3). The wake-up ends in a low chip, and
+// the rest of the frame from the next rising chip boundary is decoded as a
+// fragment: it raises the one error of its decode, is neither accepted nor
+// forwarded, and the next whole frame is taken normally. CTRL.EN set inside a
+// frame covers ACQUIRE, where the enable follows CTRL.EN, and a frame moved
+// ahead of its window covers TRACK, where the enable rises at the window.
 void link_enable_mid(Env& env) {
   Scenario s;
   Bench b(env, s);
@@ -205,9 +237,6 @@ void link_enable_mid(Env& env) {
     const size_t down_from = down.frames.size();
     double lead_nominal = 0;
     const unsigned index = frame_ahead(env, b, 2000 * cycle, &lead_nominal);
-    run_to(lead_nominal + static_cast<double>(spot.into) * cycle - d.wake_fs - 3 * cycle);
-    const int64_t write_fs = env.now_fs();
-    b.enable();
     const int fi = generated(index);
     if (fi < 0) {
       report.fail("CTRL.EN in the %s: frame not generated", spot.name);
@@ -215,27 +244,38 @@ void link_enable_mid(Env& env) {
     }
     const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
     const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
+    const Fragment frag = fragment_at(*up.frames[static_cast<size_t>(fi)].chips, spot.from);
+    const double edge = static_cast<double>(frag.chip * kChipCycles);
+
+    // The write's enable reaches the front end about one cycle later than the window's
+    run_to(static_cast<double>(lead) + (edge - 4) * cycle - d.wake_fs - 3 * cycle);
+    const int64_t write_fs = env.now_fs();
+    b.enable();
     run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
     const double into = rises.into(d, lead, write_fs);
     const Counts c = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
     const uint32_t st = b.status();
-    report.info("CTRL.EN in the %s: line delivered %.1f cycles into the frame, events 0x%05x", spot.name, into, ev);
-    CHECK(into >= static_cast<double>(spot.lo) && into < static_cast<double>(spot.hi),
-          "CTRL.EN in the %s: line delivered %.1f cycles into the frame, outside cycles %lld to %lld", spot.name, into,
-          static_cast<long long>(spot.lo), static_cast<long long>(spot.hi));
-    const bool rejected = (ev & kRxErrors) == (1u << kEvCodeErr) && c.code == 1 && c.crc == 0 && c.tdcmiss == 0 &&
-                          c.winrej == 0 && !(ev & (1u << kEvCap)) && !(st & kStepped);
+    report.info("CTRL.EN in the %s: line delivered %.1f cycles into the frame, fragment from chip %u, events 0x%05x",
+                spot.name, into, frag.chip, ev);
+    CHECK(frag.chip && edge >= static_cast<double>(spot.lo) && edge < static_cast<double>(spot.hi) &&
+              into > edge - kChipCycles + 0.5 && into < edge - 0.5,
+          "CTRL.EN in the %s: line delivered %.1f cycles into the frame, fragment from cycle %.0f", spot.name, into,
+          edge);
+    const unsigned e = frag.error;
+    const bool rejected = (ev & kRxErrors) == (1u << e) && c.code == (e == kEvCodeErr) && c.crc == (e == kEvCrcErr) &&
+                          c.tdcmiss == 0 && c.winrej == 0 && !(ev & (1u << kEvCap)) && !(st & kStepped);
     CHECK(rejected, "CTRL.EN in the %s: events 0x%05x, CODE_CNT %u, CRC_CNT %u, TDCMISS_CNT %u, WINREJ_CNT %u, "
-          "STATUS 0x%08x (section 4.3: one CODE_ERR, no step)", spot.name, ev, c.code, c.crc, c.tdcmiss, c.winrej, st);
+          "STATUS 0x%08x (section 4.3: one %s, no step)", spot.name, ev, c.code, c.crc, c.tdcmiss, c.winrej, st,
+          event_name(e));
     const unsigned fwd = forwarded(down, down_from, seq);
-    CHECK(fwd == 0, "CTRL.EN in the %s: the partial frame (seq %u) was forwarded %u times", spot.name, seq, fwd);
-    env.check_registers(d, "after a partial frame");
+    CHECK(fwd == 0, "CTRL.EN in the %s: the frame (seq %u) was forwarded %u times", spot.name, seq, fwd);
+    env.check_registers(d, "after a fragment");
 
     // The next whole frame takes the phase step
     const int fn = generated(index + 1);
     if (fn < 0) {
-      report.fail("CTRL.EN in the %s: frame after the partial one not found", spot.name);
+      report.fail("CTRL.EN in the %s: frame after the fragment not found", spot.name);
       return;
     }
     const unsigned seq_next = up.frames[static_cast<size_t>(fn)].plan.frame.seq;
@@ -243,7 +283,8 @@ void link_enable_mid(Env& env) {
     run_to(lead_next + (kSyncCycles + 160) * cycle);
     const Counts c2 = counts(env, d);
     const uint32_t st2 = b.status();
-    const bool taken = (st2 & kStepped) && (st2 & 7) == kAcquire && c2.code == 1 && c2.crc == 0 && c2.tdcmiss == 0;
+    const bool taken = (st2 & kStepped) && (st2 & 7) == kAcquire && c2.code == c.code && c2.crc == c.crc &&
+                       c2.tdcmiss == 0;
     CHECK(taken, "CTRL.EN in the %s: next frame not taken, STATUS 0x%08x, CODE_CNT %u, CRC_CNT %u", spot.name, st2,
           c2.code, c2.crc);
     const unsigned bad = env.check_registers(d, "after the next frame");
@@ -260,7 +301,7 @@ void link_enable_mid(Env& env) {
   // Locked, then frames moved ahead of their window
   clear_counts(env, d);
   b.enable();
-  CHECK(b.wait_lock(300) > 0, "no lock after the partial frames");
+  CHECK(b.wait_lock(300) > 0, "no lock after the fragments");
   b.run_frames(4);
   const uint32_t guard = env.read(d, reg::kGuard);
   const uint32_t win = env.read(d, reg::kWin);
@@ -272,9 +313,12 @@ void link_enable_mid(Env& env) {
     // time arrives at pred within the tracking error. The master's phase
     // moves the one frame ahead and is restored once the frame is generated.
     const double rise_before = static_cast<double>(guard) + std::ceil(static_cast<double>(win) / (1u << d.fine_w));
-    const double shift = (rise_before - 1 - d.wake_fs / cycle + static_cast<double>(spot.into)) * cycle;
     double lead_nominal = 0;
-    const unsigned edit_index = frame_ahead(env, b, shift + 2000 * cycle, &lead_nominal);
+    const unsigned edit_index = frame_ahead(env, b, 4000 * cycle, &lead_nominal);
+    const std::vector<uint8_t> chips = master_chips(b, edit_index);
+    const Fragment frag = fragment_at(chips, spot.from);
+    const double edge = static_cast<double>(frag.chip * kChipCycles);
+    const double shift = (rise_before - 1 - d.wake_fs / cycle + edge - 2.5) * cycle;
     run_to(lead_nominal - shift - 1500 * cycle);
     b.master->phase_fs = -shift;
     const int fi = generated(edit_index);
@@ -285,6 +329,8 @@ void link_enable_mid(Env& env) {
     }
     const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
     const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
+    CHECK(*up.frames[static_cast<size_t>(fi)].chips == chips, "window in the %s: test error, frame chips differ from "
+          "the prediction", spot.name);
     run_to(static_cast<double>(lead) - 1500 * cycle);
     const Counts c0 = counts(env, d);
     env.write(d, reg::kEvent, 0x3FFFF);
@@ -293,22 +339,25 @@ void link_enable_mid(Env& env) {
     const Counts c = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
     const uint32_t st = b.status();
-    report.info("window in the %s: line delivered %.1f cycles into the frame, events 0x%05x", spot.name, into, ev);
-    CHECK(into >= static_cast<double>(spot.lo) && into < static_cast<double>(spot.hi),
-          "window in the %s: line delivered %.1f cycles into the frame, outside cycles %lld to %lld", spot.name, into,
-          static_cast<long long>(spot.lo), static_cast<long long>(spot.hi));
-    const bool rejected = (ev & kRxErrors) == (1u << kEvCodeErr) && c.code == c0.code + 1 && c.crc == c0.crc &&
-                          c.tdcmiss == c0.tdcmiss && c.winrej == c0.winrej && c.seqjump == c0.seqjump &&
-                          !(ev & (1u << kEvCap));
+    report.info("window in the %s: line delivered %.1f cycles into the frame, fragment from chip %u, events 0x%05x",
+                spot.name, into, frag.chip, ev);
+    CHECK(frag.chip && edge >= static_cast<double>(spot.lo) && edge < static_cast<double>(spot.hi) &&
+              into > edge - kChipCycles + 0.5 && into < edge - 0.5,
+          "window in the %s: line delivered %.1f cycles into the frame, fragment from cycle %.0f", spot.name, into,
+          edge);
+    const unsigned e = frag.error;
+    const bool rejected = (ev & kRxErrors) == (1u << e) && c.code == c0.code + (e == kEvCodeErr) &&
+                          c.crc == c0.crc + (e == kEvCrcErr) && c.tdcmiss == c0.tdcmiss && c.winrej == c0.winrej &&
+                          c.seqjump == c0.seqjump && !(ev & (1u << kEvCap));
     CHECK(rejected, "window in the %s: events 0x%05x, CODE_CNT +%u, CRC_CNT +%u, TDCMISS_CNT +%u, WINREJ_CNT +%u "
-          "(section 4.3: one CODE_ERR, not accepted)", spot.name, ev, c.code - c0.code, c.crc - c0.crc,
-          c.tdcmiss - c0.tdcmiss, c.winrej - c0.winrej);
+          "(section 4.3: one %s, not accepted)", spot.name, ev, c.code - c0.code, c.crc - c0.crc,
+          c.tdcmiss - c0.tdcmiss, c.winrej - c0.winrej, event_name(e));
     const bool missed = (ev & (1u << kEvMiss)) && c.miss == c0.miss + 1 && (st & 7) == kHoldover;
     CHECK(missed, "window in the %s: MISS_CNT +%u, events 0x%05x, state %u (section 5.2: a miss, HOLDOVER)",
           spot.name, c.miss - c0.miss, ev, st & 7);
     const unsigned fwd = forwarded(down, down_from, seq);
-    CHECK(fwd == 0, "window in the %s: the partial frame (seq %u) was forwarded %u times", spot.name, seq, fwd);
-    env.check_registers(d, "after a partial frame in TRACK");
+    CHECK(fwd == 0, "window in the %s: the frame (seq %u) was forwarded %u times", spot.name, seq, fwd);
+    env.check_registers(d, "after a fragment in TRACK");
     env.write(d, reg::kEvent, 0x3FFFF);
 
     // The next frame, on time, is accepted and moves back to TRACK
@@ -856,14 +905,16 @@ void link_cal_hold(Env& env) {
 }
 
 // =============================================================================
-// Partial frame that holds a whole calibration request
+// Fragment of a frame that forms a whole calibration request
 // =============================================================================
 
 // The command and correction fields of a SYNC frame are filled so that its
 // bits 38 to 69 form a CRC-valid CAL_REQ, and the receiver's window opens in
-// the low chip of bit 37, so the first rising transition it sees is the
-// request's leading edge. The frame is still partial (section 4.3): one
-// CODE_ERR, no response on up_tx_o, a miss, and the next frame accepted.
+// the low chip of bit 37. The front end holds its output low while it wakes
+// up, so the receiver sees idle line and takes the request's leading edge as
+// a leading edge (section 4.3): the request is accepted and answered 22 cycles
+// after its report (section 12.5), no receive error is raised, the window
+// misses and the next frame is accepted.
 bool embed_request(Frame& outer) {
   constexpr unsigned kAt = 38;
   outer.cmd_valid = false;
@@ -910,7 +961,9 @@ void link_partial_req(Env& env) {
   int64_t edit_index = -1;
   bool embedded = false;
   b.hook([&](unsigned j, FramePlan& p) {
-    if (static_cast<int64_t>(j) == edit_index) embedded = embed_request(p.frame);
+    if (static_cast<int64_t>(j) != edit_index) return;
+    embedded = embed_request(p.frame);
+    p.jitter = false;
   });
   RiseLog rises;
   rises.attach(d);
@@ -960,20 +1013,39 @@ void link_partial_req(Env& env) {
   const Counts c = counts(env, d);
   const uint32_t ev = env.read(d, reg::kEvent);
   const uint32_t st = b.status();
-  CHECK((ev & kRxErrors) == (1u << kEvCodeErr) && c.code == c0.code + 1 && c.crc == c0.crc &&
-            c.tdcmiss == c0.tdcmiss && c.winrej == c0.winrej && !(ev & (1u << kEvCap)),
-        "events 0x%05x, CODE_CNT +%u, CRC_CNT +%u, TDCMISS_CNT +%u, WINREJ_CNT +%u (section 4.3: the partial frame "
-        "is one code violation)", ev, c.code - c0.code, c.crc - c0.crc, c.tdcmiss - c0.tdcmiss, c.winrej - c0.winrej);
+  CHECK(!(ev & kRxErrors) && c.code == c0.code && c.crc == c0.crc && c.tdcmiss == c0.tdcmiss &&
+            c.winrej == c0.winrej && !(ev & (1u << kEvCap)),
+        "events 0x%05x, CODE_CNT +%u, CRC_CNT +%u, TDCMISS_CNT +%u, WINREJ_CNT +%u (section 4.3: the request is a "
+        "CRC-valid frame)", ev, c.code - c0.code, c.crc - c0.crc, c.tdcmiss - c0.tdcmiss, c.winrej - c0.winrej);
   CHECK((ev & (1u << kEvMiss)) && c.miss == c0.miss + 1 && (st & 7) == kHoldover,
         "MISS_CNT +%u, events 0x%05x, state %u (section 5.2: a miss, HOLDOVER)", c.miss - c0.miss, ev, st & 7);
-  env.check_registers(d, "after the partial frame");
+  env.check_registers(d, "after the request inside the frame");
+
+  // One response, with the request's tag, launched 22 cycles after the
+  // request's report n + 12·32 + k
   env.run_fs(static_cast<int64_t>(2000 * cycle));
+  const double t_req = static_cast<double>(lead) + 2.0 * 38 * kChipCycles * b.master->cycle_fs();
+  int64_t n = 0;
+  while (static_cast<double>(d.edge_fs(d.origin() + n + 1)) <= t_req) ++n;
+  const int64_t due = n + kCalReqBits * kBitCycles + 22;
   unsigned responses = 0;
+  int64_t launch = -1;
   for (size_t i = answered_from; i < answers.frames.size(); ++i) {
-    if (answers.frames[i].launched) ++responses;
+    const LinkFrame& a = answers.frames[i];
+    if (!a.launched || !a.complete) continue;
+    ++responses;
+    const Decoded r = decode_chips(*a.chips, true, false);
+    const Decoded q = decode_chips(std::vector<uint8_t>(up.frames[static_cast<size_t>(fi)].chips->begin() + 2 * 38,
+                                                        up.frames[static_cast<size_t>(fi)].chips->begin() + 2 * 70),
+                                   true, false);
+    CHECK(r.cls == kRxOk && r.frame.type == kCalResp && r.frame.seq == q.frame.seq,
+          "response type %u tag %u, the request's tag is %u", r.frame.type, r.frame.seq, q.frame.seq);
+    launch = a.launch_fine >> fw;
   }
   report.figure("partial_req_responses", responses, "frames on up_tx_o");
-  CHECK(responses == 0, "%u frames sent on up_tx_o for the request inside the partial frame", responses);
+  CHECK(responses == 1, "%u frames sent on up_tx_o for the request inside the frame, one expected", responses);
+  CHECK(responses != 1 || std::llabs(launch - due) <= 1, "response launched in cycle %lld, %lld +- 1 expected",
+        static_cast<long long>(launch), static_cast<long long>(due));
   env.write(d, reg::kEvent, 0x3FFFF);
 
   // The next frame, on time, is accepted
