@@ -190,7 +190,9 @@ chain of modules. They are listed below with the targets they measure.
                        least that section 16 allows in a chain), ±100 ppm, 200 ps
                        RMS jitter (design review C1): both first runs end,
                        the hop delay checked as in cal_sweep, CORR_VALID forwarded
-                       only after the first done run, the whole chain locked under
+                       clear before and set after the cycles of section 12.3 in
+                       which the first done run's hop delay comes into use, the
+                       whole chain locked under
                        200 periods and with the model, both modules under 250 ps RMS
                        and 1 ns peak over 4,000 periods from their lock, then a run
                        of 128 exchanges (LOG2 = 7) checked the same way, and every

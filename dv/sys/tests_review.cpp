@@ -18,8 +18,12 @@ constexpr int64_t kLaunchMin = kSyncBits * kBitCycles - 1 + 23;
 constexpr int64_t kLaunchMax = kSyncBits * kBitCycles + 1 + 23;
 constexpr int64_t kResidenceSpread = kLaunchMax - kLaunchMin;
 
-// Frames launched this close after the end of a run may carry either hop state
-constexpr int64_t kRunEndSlack = 200;
+// A done run's hop delay is in use from R + 32 + FINE_W to R + 118 + 3·FINE_W
+// after the report R of its last good response, and a forwarded frame takes
+// it with the hop's completeness 22 cycles before its launch (sections 12.1
+// and 12.3)
+constexpr int64_t kHopNewFrom = 32 + 22;
+constexpr int64_t kHopNewBy = 118 + 22;
 
 constexpr uint32_t kCalBusy = 1u << 7;
 constexpr uint32_t kCalDoneBit = 1u << 6;
@@ -130,11 +134,13 @@ void check_corr_valid(const Forwarding& f, int64_t done_fine, unsigned fw, const
                       unsigned* after) {
   unsigned early = 0, missing = 0;
   *before = *after = 0;
+  const int64_t reported = done_fine >> fw;
   for (const Sent& s : f.sent) {
-    if (s.launch_fine < done_fine) {
+    const int64_t launch = s.launch_fine >> fw;
+    if (launch < reported - 1 + kHopNewFrom + fw) {
       ++*before;
       if (s.frame.corr_valid) ++early;
-    } else if (s.launch_fine > done_fine + (kRunEndSlack << fw)) {
+    } else if (launch >= reported + 1 + kHopNewBy + 3 * fw) {
       ++*after;
       if (!s.frame.corr_valid) ++missing;
     }
