@@ -280,6 +280,10 @@ chain of modules. They are listed below with the targets they measure.
                        CMD_APPLY and CMD_LATE, and a sequence jump during the loss
                        drops the pending command with CMD_DROP before the jump
                        frame's own command applies at its sequence
+   cmd_off_drop        a command N 2 to 4 armed while locked, then CTRL.EN cleared
+                       before its boundary: CMD_STATUS not pending two cycles after
+                       STATE reads OFF, no command event and N still 2 in OFF across
+                       the boundary, and N 4 from the frames after the next enable
    sawtooth_start      first pulse after every start (at lock and after GATE_EN is
                        set again), in sawtooth mode and in triangle mode with the
                        nominal rise inside MINP: within one fine step of the command

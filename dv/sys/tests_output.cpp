@@ -690,6 +690,87 @@ void fault_clear_commit(Env& env) {
   CHECK(b.check_overlap(0, env.now_fs()) == 0, "complementary legs overlap");
 }
 
+// =============================================================================
+// Pending command across OFF
+// =============================================================================
+
+// The master commands N 2 -> 4 three frames ahead. Once the command is armed,
+// CTRL.EN is cleared before its boundary: the command is dropped without an
+// event, nothing applies in OFF, and after the next enable N follows the
+// frames (Violet-PWM Interface Specification, section 8.2).
+void cmd_off_drop(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  b.create();
+  b.master->n_active = 2;
+  b.start();
+  bool arm = false;
+  unsigned first = ~0u, seq_s = 0;
+  b.hook([&](unsigned j, FramePlan& p) {
+    if (arm && first == ~0u) {
+      first = j;
+      seq_s = (p.frame.seq + 3) & 0xFF;
+    }
+    if (first == ~0u) return;
+    if (j < first + 3) {
+      p.frame.cmd_valid = true;
+      p.frame.cmd_n_new = 4;
+      p.frame.cmd_apply_seq = seq_s;
+    } else {
+      p.frame.n_active = 4;
+    }
+  });
+  b.enable();
+  Dut& d = *b.dut;
+  CHECK(b.wait_lock(300) > 0, "no lock");
+  env.run_cycles(d, 2 * 480);
+
+  // Armed while locked
+  arm = true;
+  const int64_t frame_fs = static_cast<int64_t>(s.m * b.period_fs());
+  const bool pending = env.run_until([&] { return (env.read(d, reg::kCmdStatus) & 1u) != 0; }, 3 * frame_fs);
+  const uint32_t cmd = env.read(d, reg::kCmdStatus);
+  CHECK(pending, "command never pending");
+  CHECK(((cmd >> 8) & 0x3F) == 4 && ((cmd >> 16) & 0xFF) == seq_s, "CMD_STATUS 0x%08x, expected N 4 at %u", cmd,
+        seq_s);
+
+  // OFF before its boundary
+  env.write(d, reg::kEvent, 0x3FFFF);
+  env.write(d, reg::kCtrl, 0);
+  int64_t off_cycle = -1;
+  for (unsigned n = 0; n < 16 && off_cycle < 0; ++n) {
+    auto read = d.apb(false, reg::kStatus);
+    env.run_until([&] { return read->done; }, kUs);
+    if ((read->rdata & 7) == kOff) off_cycle = read->cycle;
+  }
+  CHECK(off_cycle >= 0, "STATE never reads OFF");
+  auto op = d.apb(false, reg::kCmdStatus);
+  env.run_until([&] { return op->done; }, kUs);
+  report.figure("cmd_off_read_after_off", static_cast<double>(op->cycle - off_cycle), "cycles");
+  CHECK((op->rdata & 1u) == 0, "CMD_STATUS 0x%08x %lld cycles after STATE reads OFF, expected not pending",
+        op->rdata, static_cast<long long>(op->cycle - off_cycle));
+
+  // Nothing applies in OFF, across the commanded boundary
+  env.run_fs(5 * frame_fs);
+  const uint32_t st_off = b.status();
+  const uint32_t ev_off = env.read(d, reg::kEvent);
+  const uint32_t cmd_bits = (1u << kEvCmdApply) | (1u << kEvCmdLate) | (1u << kEvCmdDrop);
+  CHECK((ev_off & cmd_bits) == 0, "command events 0x%02x in OFF", (ev_off & cmd_bits) >> 4);
+  CHECK(((st_off >> 8) & 0x3F) == 2, "STATUS.N %u in OFF, expected 2", (st_off >> 8) & 0x3F);
+  CHECK((env.read(d, reg::kCmdStatus) & 1u) == 0, "a command is pending in OFF");
+
+  // The frames after the next enable set N
+  b.enable();
+  CHECK(b.wait_lock(300) > 0, "no lock after the enable");
+  env.run_fs(2 * frame_fs);
+  const uint32_t st = b.status();
+  const uint32_t ev = env.read(d, reg::kEvent);
+  CHECK(((st >> 8) & 0x3F) == 4, "STATUS.N %u after the enable, expected 4", (st >> 8) & 0x3F);
+  CHECK((env.read(d, reg::kCmdStatus) & 1u) == 0, "a command is pending after the enable");
+  CHECK((ev & ((1u << kEvCmdLate) | (1u << kEvCmdDrop))) == 0, "command events 0x%02x after the enable",
+        (ev & cmd_bits) >> 4);
+}
+
 Register r1("axis", axis);
 Register r2("pulses", pulses);
 Register r3("no_overlap", no_overlap);
@@ -701,6 +782,7 @@ Register r8("cal_idle_after_reset", cal_idle_after_reset);
 Register r9("sawtooth_start", sawtooth_start);
 Register r10("catchup_step", catchup_step);
 Register r11("fault_clear_commit", fault_clear_commit);
+Register r12("cmd_off_drop", cmd_off_drop);
 
 }  // namespace
 
