@@ -798,22 +798,26 @@ once gates may run.
 The planner makes one plan from each reference record (section 7.2), and the
 record of the reference commit point of Z(k) plans the phases and offsets of
 period k + 1. A plan takes the N that STATUS.N reads in the cycle of its
-record, or the N that the boundary at the end of the record's period applies
-(section 8.2). The records that a phase step, a re-step or a frequency step
-sends make plans in the same way. STATUS.N reads the active count of an
-accepted frame, which N takes at once in ACQUIRE, from cycle R + 9, where R is
-the cycle in which the frame is reported, and CMD_STATUS shows the frame's
-command from the same cycle. For a frame that takes a phase step, a re-step
-or a frequency step, that cycle is S + 7, where S is the cycle of the step
-(section 7.2). A count taken after a record applies from the next plan. The
-plan runs phase i when g < N for that N, except that in a re-spread an added
-phase runs only from the period k_a + D in which it starts (section 8.3),
-while a shed phase leaves at k_a. PHASE_STATUS.ACTIVE shows the phases that
-the last plan runs, in every state, from 8 cycles after the cycle of its
-record until the same cycle of the next plan. For the record of a commit point
-this is 12 cycles after the cycle that the commit point ends, that is 36
-cycles before the cycle that holds Z(k). Whether a phase has gates running is
-shown in PHASE_STATUS.RUNNING (section 10.3).
+record, with one exception. The record whose planned period starts at a frame
+boundary takes the N that the boundary applies by the command or late change
+pending in the cycle of that record (section 8.2), and the records that follow
+it before the boundary passes take the same N. A command armed after that
+record still applies its N at the boundary (section 8.3), and plans take it
+from the first record after the boundary. The records that a phase step, a
+re-step or a frequency step sends make plans in the same way. STATUS.N reads
+the active count of an accepted frame, which N takes at once in ACQUIRE, from
+cycle R + 9, where R is the cycle in which the frame is reported, and
+CMD_STATUS shows the frame's command from the same cycle. For a frame that
+takes a phase step, a re-step or a frequency step, that cycle is S + 7, where
+S is the cycle of the step (section 7.2). A count taken after a record applies
+from the next plan. The plan runs phase i when g < N for that N, except that
+in a re-spread an added phase runs only from the period k_a + D in which it
+starts (section 8.3), while a shed phase leaves at k_a. PHASE_STATUS.ACTIVE
+shows the phases that the last plan runs, in every state, from 8 cycles after
+the cycle of its record until the same cycle of the next plan. For the record
+of a commit point this is 12 cycles after the cycle that the commit point
+ends, that is 36 cycles before the cycle that holds Z(k). Whether a phase has
+gates running is shown in PHASE_STATUS.RUNNING (section 10.3).
 
 8.2 Phase-count commands
 ------------------------
