@@ -539,12 +539,13 @@ void BlockModel::advance(int64_t cycle) {
 
 void BlockModel::stage(int64_t lo, int64_t hi, uint64_t period) { pending_stage_.push_back({lo, hi, period}); }
 
-// The receiver's report R lies within [report - 2, report + kReportSlack] of the
-// model's report. A commit point after the edge that ends cycle D + word takes
-// the new word, with D = R + 3.
+// The receiver reports a frame decoded to its last bit B - 1 in cycle n + 12·B + k,
+// k in -1 .. +1 (section 4.3), and the model's report is n + 12·B. A frame with a
+// code violation is reported at a cycle the model places less closely. A commit
+// point after the edge that ends cycle D + word takes the new word, with D = R + 3.
 void BlockModel::stage_after_report(int64_t report, int64_t word_early, int64_t word_late, uint64_t period) {
-  const int64_t d_early = report - 2 + kDecideAfterReport;
-  const int64_t d_late = report + kReportSlack + kDecideAfterReport;
+  const int64_t d_early = report + report_early_ + kDecideAfterReport;
+  const int64_t d_late = report + report_late_ + kDecideAfterReport;
   stage(d_early + word_early + 1, d_late + word_late + 1, period);
 }
 
@@ -553,6 +554,12 @@ void BlockModel::commit_ref(int64_t k, int64_t cycle) {
   for (size_t i = 0; i < pending_stage_.size();) {
     const Staged& s = pending_stage_[i];
     if (s.hi <= cycle) {
+      if (trace) {
+        std::printf("  model %s commit cycle %lld takes word staged [%lld, %lld] int %llu frac 0x%06llx\n", name.c_str(),
+                    static_cast<long long>(cycle), static_cast<long long>(s.lo), static_cast<long long>(s.hi),
+                    static_cast<unsigned long long>(s.period >> 24),
+                    static_cast<unsigned long long>(s.period & 0xFFFFFF));
+      }
       staged_ = s.period;
       pending_stage_.erase(pending_stage_.begin() + static_cast<long>(i));
     } else if (s.lo <= cycle) {
@@ -706,6 +713,9 @@ void BlockModel::report(Pending& p, int64_t cycle) {
     p.decoded = true;
   }
   const Decoded& d = p.dec;
+  const bool exact = d.cls != kRxCodeErr && !p.rx.partial;
+  report_early_ = exact ? -kReportSpan : -2;
+  report_late_ = exact ? kReportSpan : kReportSlack;
   if (trace) {
     std::printf("  model %s report cycle %lld lead %lld class %u seq %u ts 0x%08x state %s stepped %d window %d\n",
                 name.c_str(), static_cast<long long>(cycle), static_cast<long long>(p.rx.lead_cycle), d.cls, d.frame.seq, p.ts,

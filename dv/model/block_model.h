@@ -25,6 +25,7 @@ constexpr int64_t kCommitLead = 32;
 constexpr int64_t kRxHold = 8;
 constexpr int64_t kServoMax = 64;
 constexpr int64_t kReportSlack = 16;
+constexpr int64_t kReportSpan = 1;  // a frame decoded to its end is reported within n + 12·B ± 1
 
 // Window decision D and the cycle whose ending edge writes the staged period word
 constexpr int64_t kDecideAfterReport = 3;  // D = R + 3
@@ -339,6 +340,8 @@ class BlockModel {
   int64_t w_eff_ = 0;
   int64_t arrival_ = 0;
   int32_t phase_err_ = 0;
+  int64_t report_early_ = -2;  // span of the receiver's report around the model's, for the last report
+  int64_t report_late_ = kReportSlack;
 
   // PHASE_ERR and ARRIVAL before the last phase step from step mode, and its report span
   struct StepReads {
