@@ -1223,8 +1223,10 @@ void BlockModel::boundary_commands(int64_t k, int64_t cycle) {
 }
 
 void BlockModel::change_n(unsigned n_new, int64_t k, int64_t cycle) {
-  (void)k;
-  (void)cycle;
+  if (trace) {
+    std::printf("  model %s N %u to %u at boundary period %lld cycle %lld\n", name.c_str(), n_, n_new,
+                static_cast<long long>(k), static_cast<long long>(cycle));
+  }
   n_ = n_new;
 }
 
@@ -1280,22 +1282,58 @@ int64_t BlockModel::target_offset(unsigned phase, int64_t t_ref, unsigned n) con
   return round_div(int64_t{g} * t_ref, n);
 }
 
+// A plan re-spreads when the block reads locked outside ACQUIRE in the cycle its
+// record arrives (section 8.1). LOCKED reads from D + 23 of the locking update,
+// so a record inside the report span of that cycle is ambiguous.
+bool BlockModel::locked_for_plan(int64_t cycle) {
+  if (!locked_ || state_ == kAcquire || plan_n_ == 0) return false;
+  const int64_t record = cycle + kRefRecord;
+  const int64_t lock_reads = lock_cycle_ + kDecideAfterReport + kLockShown;
+  const int64_t early = lock_reads - kReportSpan;
+  const int64_t late = lock_reads + kReportSpan;
+  if (record >= early && record <= late) {
+    ++ambiguities_;
+    char text[160];
+    std::snprintf(text, sizeof(text), "plan record at cycle %lld falls inside the lock latency [%lld, %lld]",
+                  static_cast<long long>(record), static_cast<long long>(early), static_cast<long long>(late));
+    notes_.push_back(text);
+  }
+  return record >= lock_reads;
+}
+
 // Offsets of period k_next, at the reference commit point of period k_next - 1
 void BlockModel::compute_offsets(int64_t k_next, int64_t cycle) {
   const int64_t t_ref = static_cast<int64_t>(staged_ >> 24);
   Valley& v = valley(k_next);
-  const bool placed = state_ == kAcquire || !locked_;
-  // Phase-count change of the boundary ahead, or of one passed since the last commit
+  const bool placed = !locked_for_plan(cycle);
+  const bool prev_boundary = k_next - 1 >= base_ && valley(k_next - 1).boundary && !valley(k_next - 1).occurred;
+
+  // Placed plans take the count of the boundary ahead as well
   if (placed) {
-    plan_n_ = n_;
+    unsigned n_plan = n_;
+    if (prev_boundary) {
+      for (unsigned n_new : changes_due(valley(k_next - 1).seq)) n_plan = n_new;
+      planned_boundary_ = k_next - 1;
+    }
+    if (v.boundary) {
+      for (unsigned n_new : changes_due(v.seq)) n_plan = n_new;
+      planned_boundary_ = k_next;
+    }
+    plan_n_ = n_plan;
     start_waiting_ = false;
     for (auto& p : plan_) p.waiting = false;
-  } else if (v.boundary) {
-    for (unsigned n_new : changes_due(v.seq)) plan_change(n_new, k_next, k_next, cycle);
-    planned_boundary_ = k_next;
-  } else if (k_next - 1 >= base_ && valley(k_next - 1).boundary && planned_boundary_ != k_next - 1) {
-    for (unsigned n_new : changes_due(valley(k_next - 1).seq)) plan_change(n_new, k_next - 1, k_next, cycle);
-    planned_boundary_ = k_next - 1;
+  } else {
+    // A count taken in ACQUIRE by the frame that locks the block re-spreads from the first locked plan
+    if (!(prev_boundary && planned_boundary_ == k_next - 1) && plan_n_ != n_) plan_change(n_, k_next, k_next, cycle);
+
+    // Phase-count change of the boundary ahead, or of one passed since the last commit
+    if (v.boundary) {
+      for (unsigned n_new : changes_due(v.seq)) plan_change(n_new, k_next, k_next, cycle);
+      planned_boundary_ = k_next;
+    } else if (prev_boundary && planned_boundary_ != k_next - 1) {
+      for (unsigned n_new : changes_due(valley(k_next - 1).seq)) plan_change(n_new, k_next - 1, k_next, cycle);
+      planned_boundary_ = k_next - 1;
+    }
   }
 
   if (start_waiting_ && k_next >= start_k_) start_waiting_ = false;
@@ -1320,6 +1358,11 @@ void BlockModel::compute_offsets(int64_t k_next, int64_t cycle) {
     v.offset[i] = p.off;
     if (p.started) v.active |= 1u << i;
   }
+  if (trace && v.active != valley(k_next - 1).active) {
+    std::printf("  model %s plan cycle %lld period %lld active 0x%02x N %u plan N %u state %s locked %d\n", name.c_str(),
+                static_cast<long long>(cycle), static_cast<long long>(k_next), v.active, n_, plan_n_,
+                state_name(state_), locked_);
+  }
 }
 
 // =============================================================================
@@ -1339,7 +1382,7 @@ PhaseSetting BlockModel::setting_at(unsigned i, int64_t cycle) const {
 bool BlockModel::phase_wants_run(unsigned i, int64_t cycle, uint32_t active) const {
   if (!((active >> i) & 1u)) return false;
   if (!gate_en_.before(cycle)) return false;
-  if (!locked_) return false;
+  if (!locked_ || cycle < lock_cycle_ + kDecideAfterReport + kLockShown) return false;
   uint32_t latch = 0;
   for (const auto& entry : fault_log_) {
     if (entry.first < cycle) latch = entry.second;
@@ -1359,9 +1402,12 @@ void BlockModel::commit_phase(unsigned i, int64_t k, int64_t cycle) {
   const PhaseSetting s = setting_at(i, cycle);
   std::vector<LegEdge> out;
 
-  // The lock decision is known only to the servo latency, so a start next to it is not checked
-  if (lock_cycle_ >= 0 && cycle >= lock_cycle_ - 2 && cycle <= lock_cycle_ + kReportSlack + kServoMax + 2) {
-    dont_care_[i].push_back({t0 - (int64_t{1} << fine_w_), t1 + (int64_t{3} << fine_w_)});
+  // A commit point within the report span of the cycle from which LOCKED reads can start the
+  // phase or not, so that start is not checked, nor a low-side turn-on that it leaves past t1
+  const int64_t lock_reads = lock_cycle_ + kDecideAfterReport + kLockShown;
+  if (lock_cycle_ >= 0 && cycle >= lock_reads - kReportSpan && cycle <= lock_reads + kReportSpan) {
+    const int64_t spill = t1 + std::max(s.dt_l, int64_t{1} << fine_w_) + (int64_t{3} << fine_w_);
+    dont_care_[i].push_back({t0 - (int64_t{1} << fine_w_), spill});
   }
   if (wants && !run.running) {
     run.mod.start(t0, t1, static_cast<int64_t>(v.period >> 24), s, out);

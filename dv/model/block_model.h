@@ -34,6 +34,8 @@ constexpr int64_t kWordAcquire = 18;       // acquire update and frequency step,
 constexpr int64_t kWordTrack = 17;
 constexpr int64_t kWordHold = 4;
 constexpr int64_t kActiveAfterCommit = 12;  // PHASE_STATUS.ACTIVE follows a plan from here
+constexpr int64_t kRefRecord = 4;           // plan record after the reference commit point
+constexpr int64_t kLockShown = 23;          // TRACK and LOCKED read from D + 23 of the locking update
 constexpr int64_t kFaultOff = 6;
 constexpr int64_t kLosOff = 4;
 
@@ -278,6 +280,7 @@ class BlockModel {
   std::vector<unsigned> changes_due(unsigned seq) const;
   void plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64_t cycle);
   int64_t target_offset(unsigned phase, int64_t t_ref, unsigned n) const;
+  bool locked_for_plan(int64_t cycle);
   void compute_offsets(int64_t k_next, int64_t cycle);
   void commit_phase(unsigned i, int64_t k, int64_t cycle);
   void force_off(unsigned i, int64_t cycle, int64_t slack);
