@@ -646,6 +646,9 @@ void BlockModel::apply_step(int64_t cycle, int64_t boundary_k, int32_t e_full, u
     v.zq += int64_t{e_full} * (int64_t{1} << 24);
   }
 
+  // A second phase step before the next boundary refers to the moved one
+  last_boundary_z_ += e_full;
+
   // Sequence from the step boundary on
   seq_now_ = seq;
   const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
@@ -820,11 +823,13 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
 
 // Steps of the servo move the phase only; the sequence stays with the window.
 // A boundary after the window's own that passed before the step gets its
-// window with its moved time, so those valleys move as well.
+// window with its moved time, so those valleys move as well. The last boundary
+// moves too, because a later phase step refers to its moved time (section 6.3).
 void BlockModel::shift_phase(int64_t cycle, int32_t e_full) {
   for (int64_t k = std::max(base_, window_k_ + 1); k < next_occur_; ++k) {
     valley(k).zq += int64_t{e_full} * (int64_t{1} << 24);
   }
+  last_boundary_z_ += e_full;
   for (int64_t k = next_occur_; k <= last_index(); ++k) {
     Valley& v = valley(k);
     const int64_t old_cycle = cycle_of(v.z_int());
