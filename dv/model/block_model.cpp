@@ -96,6 +96,7 @@ void BlockModel::reset() {
 
   events_ = 0;
   event_history_ = 0;
+  for (auto& c : event_cycle_) c = -1000;
   for (auto& c : counters_) c = 0;
   cap_valid_ = false;
   cap_ = {};
@@ -225,9 +226,14 @@ void BlockModel::apb_write(int64_t cycle, uint32_t addr, uint32_t data, unsigned
   }
 
   // Side-effect registers
+  // An event set again in the cycle of its W1C stays set (section 15)
   if (addr == reg::kEvent) {
-    events_ &= ~(data & bytes);
-    if ((data & bytes) & (1u << kEvCap)) cap_valid_ = false;
+    uint32_t clear = data & bytes & events_;
+    for (unsigned bit = 0; bit < kEventCount; ++bit) {
+      if (event_cycle_[bit] >= cycle) clear &= ~(1u << bit);
+    }
+    events_ &= ~clear;
+    if (clear & (1u << kEvCap)) cap_valid_ = false;
     return;
   }
   // WC clears whatever the strobes hold
@@ -1087,7 +1093,8 @@ void BlockModel::no_update(int64_t cycle, bool at_hold_end) {
 }
 
 void BlockModel::outcome_miss(int64_t cycle, bool at_hold_end) {
-  raise(kEvMiss, cycle);
+  // Without a leading edge the miss is decided in the cycle after the hold ends
+  raise(kEvMiss, at_hold_end ? cycle + kDecideAfterHold : cycle);
   count(0);
   w_eff_ = std::min<int64_t>(w_eff_ + regs_.at(reg::kWinGrow), (1 << 20) - 1);
   end_window(cycle, 2);
@@ -1173,7 +1180,7 @@ void BlockModel::enter_off(int64_t cycle) {
 }
 
 void BlockModel::raise(unsigned ev, int64_t cycle) {
-  (void)cycle;
+  event_cycle_[ev] = cycle;
   events_ |= 1u << ev;
   event_history_ |= 1u << ev;
 }

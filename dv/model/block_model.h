@@ -59,7 +59,8 @@ enum Event : unsigned {
   kEvCalDone = 14,
   kEvCalFail = 15,
   kEvIlock = 16,
-  kEvMiss = 17
+  kEvMiss = 17,
+  kEventCount = 18
 };
 
 const char* event_name(unsigned bit);
@@ -300,6 +301,7 @@ class BlockModel {
   std::vector<Logged<unsigned>> duty_;
   uint32_t events_ = 0;
   uint32_t event_history_ = 0;
+  int64_t event_cycle_[kEventCount] = {};  // cycle in which each event was last set
   uint32_t counters_[6] = {0, 0, 0, 0, 0, 0};
   bool cap_valid_ = false;
   Capture cap_;
