@@ -3,6 +3,8 @@
 // =============================================================================
 #include "block_model.h"
 
+#include "../../sw/vp_regs.h"
+
 #include <algorithm>
 #include <cstdio>
 #include <limits>
@@ -322,6 +324,10 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
   auto it = regs_.find(addr);
   if (addr == reg::kId) {
     value = (0x5650u << 16) | (nph_ << 8) | static_cast<uint32_t>(fine_w_);
+    return true;
+  }
+  if (addr == reg::kVersion) {
+    value = VP_VERSION_VALUE;
     return true;
   }
   if (it != regs_.end() && addr != reg::kPNomFrac) {

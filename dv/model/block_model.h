@@ -79,7 +79,7 @@ constexpr uint32_t kFreqEst = 0x090, kArrival = 0x094, kPhaseStatus = 0x098, kFa
 constexpr uint32_t kMissCnt = 0x0A0, kCrcCnt = 0x0A4, kCodeCnt = 0x0A8, kWinRejCnt = 0x0AC;
 constexpr uint32_t kSeqJumpCnt = 0x0B0, kTdcMissCnt = 0x0B4;
 constexpr uint32_t kCapTs = 0x0C0, kCapSeq = 0x0C4, kCapErr = 0x0C8;
-constexpr uint32_t kEvent = 0x0E0, kEventEn = 0x0E4;
+constexpr uint32_t kEvent = 0x0E0, kEventEn = 0x0E4, kVersion = 0x0FC;
 }  // namespace reg
 
 // =============================================================================

@@ -42,7 +42,9 @@ const uint32_t kReadOnly[] = {reg::kId,       reg::kStatus,  reg::kCmdStatus, re
                               reg::kPeriodInt, reg::kInteg,  reg::kFreqEst,   reg::kArrival,  reg::kPhaseStatus,
                               reg::kCapTs,    reg::kCapSeq,  reg::kCapErr};
 
+// VERSION is left out of the arrays above so that the draws of the seeds stay as they were
 bool mapped(uint32_t addr) {
+  if ((addr & 0xFFC) == reg::kVersion) return true;
   for (uint32_t a : kMapped) {
     if (a == (addr & 0xFFC)) return true;
   }
