@@ -802,17 +802,23 @@ void Soak::wait_ops(size_t i) {
 
 // A module is enabled again between frames. With the enable rising inside a
 // frame, the partial frame that the harness gives the model and the RTL's
-// CODE_ERR still disagree in some runs.
+// CODE_ERR still disagree in some runs. A module below also waits while the
+// module above receives a frame, because the frame it forwards could otherwise
+// start inside the front end's wake-up time, where the RTL sees it whole and
+// the harness gives the model a partial frame.
 void Soak::enable_between_frames(size_t i) {
   Module& m = mods_[i];
   Dut& d = *m.dut;
-  const Line* line = d.up_line;
+  std::vector<const Line*> lines = {d.up_line};
+  if (i > 0) lines.push_back(mods_[i - 1].dut->up_line);
   auto busy = [&] {
     const int64_t t = env_.now_fs();
-    const size_t n = line->frames.size();
-    for (size_t k = n > 4 ? n - 4 : 0; k < n; ++k) {
-      const LinkFrame& f = line->frames[k];
-      if (f.lead_fs - 200 * kNs <= t && (!f.complete || t <= f.end_fs + 200 * kNs)) return true;
+    for (const Line* line : lines) {
+      const size_t n = line->frames.size();
+      for (size_t k = n > 4 ? n - 4 : 0; k < n; ++k) {
+        const LinkFrame& f = line->frames[k];
+        if (f.lead_fs - 200 * kNs <= t && (!f.complete || t <= f.end_fs + 200 * kNs)) return true;
+      }
     }
     return false;
   };
@@ -1127,17 +1133,23 @@ void Soak::run(unsigned steps) {
 // Tests
 // =============================================================================
 
-// Steps are module frames; the counts keep each run under five minutes at the shipped build
+// Steps are module frames; the counts keep each run under five minutes at the shipped build.
+// VP_SOAK_STEPS sets another count for longer runs outside CI.
+unsigned step_count(unsigned count) {
+  const char* text = std::getenv("VP_SOAK_STEPS");
+  return text ? static_cast<unsigned>(std::strtoul(text, nullptr, 10)) : count;
+}
+
 void soak_single(Env& env) {
   Soak s(env, 1);
   s.build();
-  s.run(400);
+  s.run(step_count(400));
 }
 
 void soak_chain2(Env& env) {
   Soak s(env, 2);
   s.build();
-  s.run(240);
+  s.run(step_count(240));
 }
 
 Register r1("soak_single", soak_single);
