@@ -148,9 +148,18 @@ be claimed yet.
   250 ps at seed 3 (seeds 1 and 2 give 145 and 224 ps). Its mean offset of
   about −220 ps is the sum of three calibrated hop errors (+28, +45 and
   +143 ps), each the mean jitter of the 16 edges of its eight exchanges. More
-  exchanges per run would cost the cold-start budget.
+  exchanges per run would cost the cold-start budget. Refining the first run
+  to 64 exchanges after it is done keeps the cold start and brought module 4
+  to 130 ps RMS in a copy of the RTL (sys/chain_4_m16, seed 3). It is not
+  taken: its extra exchanges keep module 4's receiver on for 15.8 % from the
+  end of its calibration in sys/chain_4_m16_every, against 15 %, and the
+  test's link model draws calibration and SYNC frames from one jitter stream,
+  so the schedules cannot yet be compared like for like.
 - At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,075 ps
-  peak against 1 ns, at 220 ps RMS.
+  peak against 1 ns, at 220 ps RMS. At this M module 4 can lock with up to
+  about 0.9 ns of carrier error, which the track gains remove over about 400
+  periods (sys/chain_4_m8 seed 1, read with a diagnostic in a copy of the
+  test: −712 ps at lock), so its peak depends on the jitter drawn.
 - In the eight-module chain four modules put a valley 1,009 to 1,188 ps from
   g·T/32 right after the last module locks, against 1 ns. A frequency error
   is left at lock, which the track gains remove over about 20 frames. Tried in
