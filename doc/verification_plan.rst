@@ -186,8 +186,8 @@ chain of modules. They are listed below with the targets they measure.
                        constant residence, no request while a SYNC frame is in
                        progress; also at NPH = 1, FINE_W = 4 and NPH = 8, FINE_W = 6
    chain_2m_m9,        master and two modules at 2 MHz with M = 9 (M·T = 2,160
-   chain_2_mt2048      cycles) and at 1.875 MHz with M = 8 (M·T = 2,048 cycles, the
-                       least that section 16 allows in a chain), ±100 ppm, 200 ps
+   chain_2_mt2048,     cycles) and at 1.875 MHz with M = 8 (M·T = 2,048 cycles, the
+   chain_2048_short    least that section 16 allows in a chain), ±100 ppm, 200 ps
                        RMS jitter (design review C1): both first runs end,
                        the hop delay checked as in cal_sweep, CORR_VALID forwarded
                        clear before and set after the cycles of section 12.3 in
@@ -197,10 +197,9 @@ chain of modules. They are listed below with the targets they measure.
                        and 1 ns peak over 4,000 periods from their lock, then a run
                        of 128 exchanges (LOG2 = 7) checked the same way, and every
                        forwarded frame launched 958 to 960 cycles after the cycle of
-                       its leading edge (sections 4.3 and 12.1). At M·T = 2,048 the
-                       master link is 130 cycles long, which keeps every reference
-                       commit point out of the servo latency that the model leaves
-                       open
+                       its leading edge (sections 4.3 and 12.1). At M·T = 2,048
+                       chain_2_mt2048 has a master link of 130 cycles and
+                       chain_2048_short one of 13.7 ns, as chain_2m_m9
    cal_below_late      the module below held in OFF until the first run above has
                        failed (design review C3): RETRY + 1 exchanges with dn_rx_en_o
                        on for TIMEOUT + 1 cycles each, HOP_DELAY still 0, the repeat
@@ -311,9 +310,10 @@ in chain_8). With the variable set, track_from_lock also compares the
 registers after every window of its acquisition.
 
 The model stages each period word at the cycle that section 6.1 gives from
-the window decision. The specification does not fix the cycle in which the
-receiver reports a frame, so the model takes it as two cycles early to 16
-cycles late against the frame's length from its leading edge. PERIOD_INT and
+the window decision. It takes the report of a frame decoded to its end from
+section 4.3, within one cycle, and that of a frame with a code violation as
+two cycles early to 16 cycles late against the frame's length from its
+leading edge. PERIOD_INT and
 PERIOD_FRAC are not compared while a word is in that span, and a reference
 commit point inside it fails the test, because the model cannot tell which
 period the carrier then runs.

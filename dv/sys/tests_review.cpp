@@ -482,9 +482,11 @@ void cal_below_late(Env& env) {
 // module 1 or module 2, where the model cannot tell which period word applies.
 void chain_2m_m9(Env& env) { chain_close(env, 240, 9, 13.7); }
 void chain_2_mt2048(Env& env) { chain_close(env, 256, 8, 130 * kNominalCycleFs / 1e6); }
+void chain_2048_short(Env& env) { chain_close(env, 256, 8, 13.7); }
 
 Register r1("chain_2m_m9", chain_2m_m9);
 Register r3("chain_2_mt2048", chain_2_mt2048);
+Register r4("chain_2048_short", chain_2048_short);
 Register r2("cal_below_late", cal_below_late);
 
 }  // namespace
