@@ -1158,7 +1158,9 @@ delay in use is HOP_DEFAULT, and a write to HOP_DEFAULT applies at once.
 
 A run starts in a cycle in which CAL_BUSY is clear, CAL_BUSY is set from the
 next cycle, and the run raises its event in the first cycle in which
-CAL_BUSY is clear again.
+CAL_BUSY is clear again. CAL_CTRL.START takes effect in the cycle after the
+access phase of its write. It starts a run when CAL_BUSY is clear in that
+cycle and is ignored otherwise.
 
 A done run takes its hop delay into use, sets STATUS.CAL_DONE, clears
 CAL_BUSY and raises CAL_DONE in cycle R + 32 + FINE_W, where R is the cycle
@@ -1168,9 +1170,7 @@ responder share the conversion unit and go first, and each of their
 conversions that starts during the hop delay's conversion delays it by at
 most 43 + FINE_W cycles. At most one of each can start, so the cycle is at
 most R + 118 + 3·FINE_W. The new hop delay is then carried by every SYNC
-frame launched 22 cycles or more after that cycle (section 12.1). CAL_CTRL.START takes effect in the cycle after the
-access phase of its write. It starts a run when CAL_BUSY is clear in that
-cycle and is ignored otherwise.
+frame launched 22 cycles or more after that cycle (section 12.1).
 
 Until a run has been done since reset, and while HOP_DEFAULT is zero, a
 failed run is followed by a new run with the rules of the first. The new run
