@@ -243,8 +243,8 @@ CRC matches, it has no code violation, it is not malformed and its leading
 edge was paired with a TDC report.
 
 The report cycle is set by the mid-bit transitions as the sampler takes them
-(section 3.1). Bits are counted from 0 at the leading edge, and m_b is the
-cycle of the mid-bit transition of bit b. For bit 0 the reference m_-1 is the
+(section 3.1). Bits are counted from 0 at the leading edge, and m(b) is the
+cycle of the mid-bit transition of bit b. For bit 0 the reference m(−1) is the
 cycle of the leading edge less 6. The table below gives the cycle in which
 the frame is reported, and in parentheses the nominal cycle for a leading edge
 in cycle n (the coarse part of its timestamp). A frame rejected for a missing
@@ -255,17 +255,17 @@ TDC report or a CRC mismatch is reported like a complete frame.
    ========================================================  ===============================
    Frame                                                     Report cycle
    ========================================================  ===============================
-   decoded to its last bit B − 1                             m_(B−1) + 6 (n + 12·B)
-   no mid-bit transition in bit b, or truncated in bit b     m_(b−1) + 17 (n + 12·b + 11)
-   malformed field whose last bit is b                       m_b + 3 (n + 12·b + 9)
-   second chip of bit b equal to its first                   m_b + 6 (n + 12·b + 12)
+   decoded to its last bit B − 1                             m(B − 1) + 6 (n + 12·B)
+   no mid-bit transition in bit b, or truncated in bit b     m(b − 1) + 17 (n + 12·b + 11)
+   malformed field whose last bit is b                       m(b) + 3 (n + 12·b + 9)
+   second chip of bit b equal to its first                   m(b) + 6 (n + 12·b + 12)
    partial frame after the enable rose                       t + 4, t the cycle of the first
                                                              rising transition with the
                                                              enable high in cycle t + 2
    ========================================================  ===============================
 
 A frame of B bits decoded to its end is therefore reported in cycle
-n + 12·B + k, where k is the number of whole cycles by which m_(B−1) differs
+n + 12·B + k, where k is the number of whole cycles by which m(B − 1) differs
 from n + 12·B − 6. The clock offset, the jitter of the two edges and the
 sampler aperture set k. At ±200 ppm with 200 ps RMS edge jitter k lies in
 −1 .. +1, because k = ±2 needs the two edges to differ by more than five
