@@ -493,6 +493,7 @@ module vp_sync_span
   `VP_ASSERT(a_done_stable, done_o && !ack_i && !abort_i |=> done_o && $stable(accept_o), clk_i,
              rst_ni)
   `VP_ASSERT(a_state_legal, state_q <= SP_PRIOR, clk_i, rst_ni)
+  `VP_ASSERT(a_prior_never_holds, state_q == SP_PRIOR |=> state_q != SP_HOLD, clk_i, rst_ni)
   `VP_ASSERT(a_dist_timing, (state_q == SP_DIST) |-> (coarse_i == start_q + START_TO_DIST), clk_i,
              rst_ni)
 
