@@ -411,6 +411,14 @@ other when it is reported while the window is open. When it is reported
 after the window has ended, it meets no window, and in ACQUIRE it then takes
 the new phase step that follows a miss (section 5.3).
 
+A frame that is not accepted leaves an open window open when it is reported,
+and the window goes on to take the next leading edge. This holds for a
+CAL_REQ, a CAL_RESP and a SYNC frame that fails a check as well as for a
+rejected SYNC frame. The type and the checks of a frame are known only at its
+report, so a frame of any type taken while the window is open holds the
+window until it is reported. When the end of the window has passed by then,
+the window ends with a miss in cycle R + 3 of that report (section 6.1).
+
 Every window ends with exactly one outcome:
 
 * update: an accepted frame with CORR_VALID set,
