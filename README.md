@@ -154,7 +154,8 @@ be claimed yet.
   taken: its extra exchanges keep module 4's receiver on for 15.8 % from the
   end of its calibration in sys/chain_4_m16_every, against 15 %, and the
   test's link model draws calibration and SYNC frames from one jitter stream,
-  so the schedules cannot yet be compared like for like.
+  so the schedules cannot yet be compared like for like. A refinement to 16
+  exchanges left seed 3 at 255 ps RMS in the same way.
 - At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,075 ps
   peak against 1 ns, at 220 ps RMS. At this M module 4 can lock with up to
   about 0.9 ns of carrier error, which the track gains remove over about 400
