@@ -187,7 +187,12 @@ be claimed yet.
   system re-spread tests.
 - The last module of a chain has no module below, so its calibration runs fail
   and are repeated every 64 frames until software writes a nonzero
-  HOP_DEFAULT, with the down receiver on for about 3 % of the time.
+  HOP_DEFAULT, with the down receiver on for about 3 % of the time and a
+  CAL_FAIL event at every repeat (one every 560,640 cycles at 1 MHz, M = 16,
+  section 12.3), which software that enables its interrupt has to expect. Spacing
+  the repeats further apart would lengthen the time in which a module added
+  below is calibrated (64 frames and one run, section 12.3), so it is left
+  as it is.
 - A FRAME or P_NOM write in OFF in the middle of a frame makes the first
   window after the next phase step miss, which costs about two frames of
   relock (section 5.2 of the specification).
