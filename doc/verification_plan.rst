@@ -141,6 +141,13 @@ chain of modules. They are listed below with the targets they measure.
                        its own (section 4.3) and answered with its tag 22 cycles
                        after its report, no receive error is raised, the window
                        misses and the next frame is accepted
+   link_min_gap        a CAL_REQ before a frame of the master in ACQUIRE, answered 22
+                       cycles after its report: at the minimum gap of 24 cycles the
+                       master's frame takes the phase step and is forwarded, and 18
+                       cycles after the request its leading edge is not taken and the
+                       rest from the next rising transition raises the one error of
+                       its decode, with no step and no forwarding (the model is not
+                       compared there)
    seq_jump            SEQ_JUMP, its counter and the dropped command
    tdc_wrap            TDC codes at the coarse wrap, sampler early and late, timestamp
                        to one fine step

@@ -1064,11 +1064,122 @@ void link_partial_req(Env& env) {
   b.run_frames(2);
 }
 
+// =============================================================================
+// Frame after a calibration request at and below the minimum gap
+// =============================================================================
+
+// The receiver accepts a new leading edge from 21 cycles after the previous
+// frame's last chip (section 4.3). A CAL_REQ is placed before a frame of the
+// master in ACQUIRE: at the minimum gap of 24 cycles the master's frame takes
+// the phase step, and 18 cycles after the request its leading edge is not
+// taken, so the receiver takes the next rising transition and decodes the
+// rest as a fragment. The request is answered in both cases.
+void link_min_gap(Env& env) {
+  Scenario s;
+  Bench b(env, s);
+  b.create();
+  Dut& d = *b.dut;
+  const unsigned fw = d.fine_w;
+  const double cycle = d.cycle_fs();
+  Line& down = attach_down(env, d);
+  Line& up = b.link->line;
+  env.lines.push_back(std::make_unique<Line>());
+  Line& answers = *env.lines.back();
+  env.ports.push_back(std::make_unique<TxPort>());
+  TxPort& port = *env.ports.back();
+  port.line = &answers;
+  d.up_tx_port = &port;
+  b.start();
+
+  auto run_to = [&](double t_fs) {
+    env.run_until([&] { return static_cast<double>(env.now_fs()) >= t_fs; }, static_cast<int64_t>(50 * b.period_fs()));
+  };
+
+  struct Case {
+    const char* name;
+    int64_t gap;  // cycles from the request's last chip to the master's leading edge
+    bool taken;
+  };
+  const Case cases[] = {{"gap 24", 24, true}, {"gap 18", 18, false}};
+  unsigned ok = 0;
+  for (unsigned i = 0; i < 2; ++i) {
+    const Case& c = cases[i];
+    clear_counts(env, d);
+    const size_t down_from = down.frames.size();
+    const size_t answered_from = answers.frames.size();
+    Frame q;
+    q.type = kCalReq;
+    q.seq = 0x60 + i;
+    const std::vector<uint8_t> chips = manchester(encode_bits(q));
+    const double before = static_cast<double>(chips.size() * kChipCycles + c.gap);
+    double lead_nominal = 0;
+    const unsigned index = frame_ahead(env, b, (before + 1000) * cycle, &lead_nominal);
+    run_to(lead_nominal - (before + 300) * cycle);
+    b.enable();
+    const size_t id = inject_chips(up, chips, static_cast<int64_t>(lead_nominal - before * cycle), cycle);
+    up.frames[id].plan.frame = q;
+    env.run_until([&] { return find_frame(up, index) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
+    const int fi = find_frame(up, index);
+    if (fi < 0) {
+      report.fail("%s: frame not generated", c.name);
+      return;
+    }
+    const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
+    const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
+    const Fragment frag = fragment_at(*up.frames[static_cast<size_t>(fi)].chips, 1);
+    run_to(static_cast<double>(lead) + (kSyncCycles + 160) * cycle);
+    const Counts k = counts(env, d);
+    const uint32_t ev = env.read(d, reg::kEvent);
+    const uint32_t st = b.status();
+    bool good = true;
+    if (c.taken) {
+      good = !(ev & kRxErrors) && k.code == 0 && k.crc == 0 && k.tdcmiss == 0 && (st & kStepped);
+      CHECK(good, "%s: events 0x%05x, CODE_CNT %u, CRC_CNT %u, STATUS 0x%08x (the master's frame takes the step)",
+            c.name, ev, k.code, k.crc, st);
+      good = env.check_registers(d, "after the frame at the minimum gap") == 0 && good;
+    } else {
+      const unsigned e = frag.error;
+      good = (ev & kRxErrors) == (1u << e) && k.code == (e == kEvCodeErr) && k.crc == (e == kEvCrcErr) &&
+             k.tdcmiss == 0 && !(st & kStepped);
+      CHECK(good, "%s: events 0x%05x, CODE_CNT %u, CRC_CNT %u, STATUS 0x%08x (one %s for the fragment from chip %u, "
+            "no step)", c.name, ev, k.code, k.crc, st, event_name(e), frag.chip);
+    }
+
+    // The request is answered 22 cycles after its report
+    run_to(static_cast<double>(lead) + kForwardedBy * cycle);
+    unsigned responses = 0;
+    int64_t launch = -1;
+    for (size_t a = answered_from; a < answers.frames.size(); ++a) {
+      const LinkFrame& r = answers.frames[a];
+      if (!r.launched || !r.complete) continue;
+      const Decoded rd = decode_chips(*r.chips, true, false);
+      if (rd.cls == kRxOk && rd.frame.type == kCalResp && rd.frame.seq == q.seq) {
+        ++responses;
+        launch = r.launch_fine >> fw;
+      }
+    }
+    const LinkFrame& qf = up.frames[id];
+    const int64_t due = (qf.ts_fine >> fw) + kCalReqBits * kBitCycles + 22;
+    CHECK(responses == 1 && qf.stamped && std::llabs(launch - due) <= 1,
+          "%s: the request answered %u times, launched in cycle %lld, %lld +- 1 expected", c.name, responses,
+          static_cast<long long>(launch), static_cast<long long>(due));
+    const unsigned fwd = forwarded_all(down, down_from);
+    const unsigned want = c.taken ? 1 : 0;
+    CHECK(fwd == want && forwarded(down, down_from, seq) == want, "%s: %u SYNC frames forwarded, %u expected",
+          c.name, fwd, want);
+    ok += good && responses == 1 && fwd == want;
+    env.write(d, reg::kCtrl, 0);
+    env.run_cycles(d, 200);
+  }
+  report.figure("min_gap_cases_passed", ok, "of 2");
+}
+
 Register r1("link_enable_mid", link_enable_mid);
 Register r2("link_long_runs", link_long_runs);
 Register r3("link_dn_reject", link_dn_reject);
 Register r4("link_cal_hold", link_cal_hold);
 Register r5("link_partial_req", link_partial_req);
+Register r6("link_min_gap", link_min_gap);
 
 }  // namespace
 
