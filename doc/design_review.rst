@@ -346,3 +346,73 @@ Specification.
      - an abandoned frequency step is not taken and starts no run (section
        15)
      - none (specification only)
+
+6 Calibration refinement review
+===============================
+
+A change of the calibration schedule was proposed for the four-hop RMS
+target: the first run would go on after CAL_DONE until 64 good exchanges and
+then replace the hop delay once. One reviewer read the changed text with only
+the requirements and the specification. The change was not taken, so most
+rows below need no fix. A second form with 16 exchanges was measured in a
+copy of the RTL and also missed the target, as the known issues of the
+README record, so it was not reviewed.
+
+.. list-table:: Calibration refinement
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R1
+     - START written at the CAL_DONE of a refined run is ignored, because
+       CAL_BUSY stays set, while section 15 says a new run starts.
+     - serious
+     - change not taken
+     - none
+   * - R2
+     - The cycles in which the refined value is taken into use and CAL_BUSY
+       and CAL_FOLLOWS end were not given.
+     - minor
+     - change not taken
+     - none
+   * - R3
+     - At 1 MHz with M = 16 the refinement keeps the responder's front end on
+       for about 150 periods, which takes the on-time over 4,000 periods from
+       the end of calibration to about 17 % against 15 %.
+     - serious
+     - change not taken
+     - sys/rx_on_time (unchanged schedule)
+   * - R4
+     - The extra exchanges re-draw the jitter of later frames, and
+       chain_4_m8 seed 1 moves from 813 ps to 1,139 ps peak.
+     - serious
+     - change not taken
+     - sys/chain_4_m8
+   * - R5
+     - The exchange count set in CAL_CTRL.LOG2 was not kept by a first run
+       or by the repeat of a failed START run.
+     - minor
+     - change not taken
+     - none
+   * - R6
+     - A refinement ended before the frequency step after a disable would
+       convert the hop delay with an unsettled frequency estimate.
+     - minor
+     - change not taken
+     - none
+   * - R7
+     - A calibration frame taken while the responder's window is open had no
+       stated outcome. This holds for every run, not only for a refinement.
+     - minor
+     - a frame that is not accepted leaves the window open, and a frame of
+       any type taken in the window holds it until its report (section 5.2)
+     - window hold assertion in every system test
+   * - R8
+     - The proposed text gave measured durations instead of a rule.
+     - minor
+     - change not taken
+     - none
