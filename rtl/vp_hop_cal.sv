@@ -610,18 +610,31 @@ module vp_hop_cal
   // ===========================================================================
 
 `ifndef VP_NO_SVA
-  logic  cal_state_legal;
-  logic  exch_open;
-  logic  turn_fits;
-  logic  req_seen;
-  time_t turn_q;
-  time_t launch_time_q;
+  // Cycles from the report of the last good response to the hop delay's use:
+  // 32 + FINE_W, and up to 86 + 2 FINE_W more when the forwarder and the
+  // responder take the master-time unit first
+  localparam int unsigned IN_USE_MIN = 32 + FINE_W;
+  localparam int unsigned IN_USE_MAX = 118 + 3 * FINE_W;
+
+  logic        cal_state_legal;
+  logic        exch_open;
+  logic        turn_fits;
+  logic        req_seen;
+  time_t       turn_q;
+  time_t       launch_time_q;
+  logic  [7:0] since_good_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q        <= '0;
       launch_time_q <= '0;
+      since_good_q  <= '1;
     end else begin
+      if (resp_seen && resp_match && resp_settled) begin
+        since_good_q <= 8'd1;
+      end else if (since_good_q != '1) begin
+        since_good_q <= since_good_q + 1'b1;
+      end
       if (operand_load) begin
         turn_q <= turn_full;
       end
@@ -650,6 +663,9 @@ module vp_hop_cal
   `VP_ASSERT(RequestPulse_A, cal_req_o |=> !cal_req_o, clk_i, rst_ni)
   `VP_ASSERT(LaunchAwaited_A, cal_launch_i |-> req_q.state == CAL_LAUNCH, clk_i, rst_ni)
   `VP_ASSERT(OneOutcome_A, !(req_q.ev_done && req_q.ev_fail), clk_i, rst_ni)
+  `VP_ASSERT(HopInUseCycle_A,
+             req_q.ev_done |-> (since_good_q >= 8'(IN_USE_MIN)) && (since_good_q <= 8'(IN_USE_MAX)),
+             clk_i, rst_ni)
   `VP_ASSERT(RetryBound_A, req_q.busy |-> req_q.retries <= req_q.retry_max, clk_i, rst_ni)
   `VP_ASSERT(ExchangeBound_A, exch_open |-> req_q.exch <= exch_last, clk_i, rst_ni)
   `VP_ASSERT(SumHeld_A, (req_q.state == CAL_MUL) && $past(req_q.state == CAL_MUL) |-> $stable
@@ -669,6 +685,7 @@ module vp_hop_cal
   `VP_ASSERT(ReqGateHolds_A, !req_gate_en |-> req_d == req_q, clk_i, rst_ni)
   `VP_ASSERT(RspGateHolds_A, !rsp_gate_en |-> rsp_d == rsp_q, clk_i, rst_ni)
   `VP_COVER(RunDone_C, req_q.ev_done, clk_i, rst_ni)
+  `VP_COVER(HopInUseLate_C, req_q.ev_done && (since_good_q > 8'(IN_USE_MIN)), clk_i, rst_ni)
   `VP_COVER(RunFailed_C, req_q.ev_fail, clk_i, rst_ni)
   `VP_COVER(RunRepeated_C, start && repeat_run, clk_i, rst_ni)
   `VP_COVER(Retry_C, exch_fail && (req_q.retries != req_q.retry_max), clk_i, rst_ni)
