@@ -274,7 +274,9 @@ cycles after n, and a CAL_RESP 671 to 673 cycles after n.
 
 The receiver accepts a new leading edge from 21 cycles after the previous
 frame's last chip, three cycles before the end of the MIN_GAP_BITS gap, to
-absorb sampler slip and jitter. After a rejected frame it takes a new leading
+absorb sampler slip and jitter. A rising transition that comes sooner makes
+it wait for an idle line before it takes a leading edge again, so a frame
+that begins sooner is ignored without a report or an error. After a rejected frame it takes a new leading
 edge only once the line has been low for 16 cycles. It does not respond to a rising
 transition that comes while its enable is low. The line counts as idle once
 it has been low for 16 cycles at the receiver's input, counted also while the
