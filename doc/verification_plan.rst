@@ -144,10 +144,9 @@ chain of modules. They are listed below with the targets they measure.
    link_min_gap        a CAL_REQ before a frame of the master in ACQUIRE, answered 22
                        cycles after its report: at the minimum gap of 24 cycles the
                        master's frame takes the phase step and is forwarded, and 18
-                       cycles after the request its leading edge is not taken and the
-                       rest from the next rising transition raises the one error of
-                       its decode, with no step and no forwarding (the model is not
-                       compared there)
+                       cycles after the request it is ignored whole, with no error,
+                       step or forwarding (the model is not compared there, because
+                       it takes every frame on the line)
    seq_jump            SEQ_JUMP, its counter and the dropped command
    tdc_wrap            TDC codes at the coarse wrap, sampler early and late, timestamp
                        to one fine step

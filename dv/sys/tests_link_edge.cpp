@@ -1069,11 +1069,11 @@ void link_partial_req(Env& env) {
 // =============================================================================
 
 // The receiver accepts a new leading edge from 21 cycles after the previous
-// frame's last chip (section 4.3). A CAL_REQ is placed before a frame of the
-// master in ACQUIRE: at the minimum gap of 24 cycles the master's frame takes
-// the phase step, and 18 cycles after the request its leading edge is not
-// taken, so the receiver takes the next rising transition and decodes the
-// rest as a fragment. The request is answered in both cases.
+// frame's last chip, and after a sooner rising transition it waits for an
+// idle line (section 4.3). A CAL_REQ is placed before a frame of the master in
+// ACQUIRE: at the minimum gap of 24 cycles the master's frame takes the phase
+// step, and 18 cycles after the request it is ignored whole, with no error.
+// The request is answered in both cases.
 void link_min_gap(Env& env) {
   Scenario s;
   Bench b(env, s);
@@ -1126,7 +1126,6 @@ void link_min_gap(Env& env) {
     }
     const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
     const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
-    const Fragment frag = fragment_at(*up.frames[static_cast<size_t>(fi)].chips, 1);
     run_to(static_cast<double>(lead) + (kSyncCycles + 160) * cycle);
     const Counts k = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
@@ -1138,11 +1137,9 @@ void link_min_gap(Env& env) {
             c.name, ev, k.code, k.crc, st);
       good = env.check_registers(d, "after the frame at the minimum gap") == 0 && good;
     } else {
-      const unsigned e = frag.error;
-      good = (ev & kRxErrors) == (1u << e) && k.code == (e == kEvCodeErr) && k.crc == (e == kEvCrcErr) &&
-             k.tdcmiss == 0 && !(st & kStepped);
-      CHECK(good, "%s: events 0x%05x, CODE_CNT %u, CRC_CNT %u, STATUS 0x%08x (one %s for the fragment from chip %u, "
-            "no step)", c.name, ev, k.code, k.crc, st, event_name(e), frag.chip);
+      good = !(ev & kRxErrors) && k.code == 0 && k.crc == 0 && k.tdcmiss == 0 && !(st & kStepped);
+      CHECK(good, "%s: events 0x%05x, CODE_CNT %u, CRC_CNT %u, STATUS 0x%08x (the frame is ignored whole)", c.name,
+            ev, k.code, k.crc, st);
     }
 
     // The request is answered 22 cycles after its report
