@@ -355,8 +355,10 @@ module vp_modulator
   end
 
   // Steps are taken only while every phase is forced off, so a period is never
-  // dropped from a phase that may run
-  `VP_ASSERT(a_skip_only_forced, (skip_i & ~force_i) == '0, clk_i, rst_ni)
+  // dropped from a phase that may run. A phase that neither runs nor has a
+  // committed period can lose idle valleys when its offset moves to its target.
+  `VP_ASSERT(a_skip_only_forced, (skip_i & ~force_i & (running_q | commit_run_q | job_q)) == '0,
+             clk_i, rst_ni)
   `VP_ASSERT(a_pick_onehot, $onehot0(pick_onehot), clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_ready_known, s_axis_tready_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_hold_known, hold_o, clk_i, rst_ni)

@@ -307,8 +307,12 @@ module vp_planner
           run_d[i] = staying[i];
           off_d[i] = staying[i] ? slewed[i] : off_q[i];
         end else begin
+          // A phase waiting for its start already follows its target, so its
+          // first valley comes a whole period after the one before it. An
+          // offset held from an older period could put that valley's commit
+          // point before the end of the queue ahead of it, which drops it.
           run_d[i] = eligible[i] && (run_q[i] || start_now);
-          off_d[i] = staying[i] ? slewed[i] : (run_d[i] ? target[i] : off_q[i]);
+          off_d[i] = staying[i] ? slewed[i] : (eligible[i] ? target[i] : off_q[i]);
         end
       end
       if (direct) begin
