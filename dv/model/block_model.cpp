@@ -1178,6 +1178,10 @@ void BlockModel::enter_off(int64_t cycle) {
   servo_.period = p_nom;
   y_log_.push_back({cycle, 0});
 
+  // A pending command and a late count change are dropped without an event (section 8.2)
+  cmd_pending_ = false;
+  mismatch_pending_ = false;
+
   // From the cycle after the write that clears CTRL.EN every commit point takes
   // P_NOM, and a servo job in flight stages nothing (section 7.1)
   pending_stage_.clear();
