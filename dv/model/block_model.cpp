@@ -169,7 +169,10 @@ void BlockModel::reset() {
   pending_.clear();
 
   n_ = 0;
+  n_prev_ = 0;
+  n_from_ = 0;
   cmd_pending_ = false;
+  cmd_armed_from_ = 0;
   cmd_late_ = false;
   mismatch_pending_ = false;
   plan_.assign(nph_, PlanPhase());
@@ -178,7 +181,11 @@ void BlockModel::reset() {
   start_k_ = 0;
   waiting_low_ = 0;
   planned_boundary_ = -1;
+  boundary_n_ = 0;
   respread_log_.clear();
+  step_records_.clear();
+  last_record_ = -1000;
+  active_log_.assign(1, {-1000, 0});
 
   phases_.assign(nph_, PhaseRun(static_cast<unsigned>(fine_w_)));
   for (auto& p : phases_) p.next_k = 0;
@@ -341,7 +348,7 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
       mask = 0;
       return true;
     case reg::kStatus: {
-      value = state_ | (locked_ ? 8u : 0u) | (freq_settled_ ? 0x20u : 0u) | (n_ << 8) | (seq_now_ << 16) |
+      value = state_ | (locked_ ? 8u : 0u) | (freq_settled_ ? 0x20u : 0u) | (n_at(now_) << 8) | (seq_now_ << 16) |
               (pidx_now_ << 24);
       mask = 0x00FF3F2F;
       if (state_ == kOff) mask &= ~0x3F00u;
@@ -371,17 +378,18 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
       step_read(11, step_reads_.arrival, value, mask);
       return true;
     case reg::kPhaseStatus: {
-      // ACTIVE shows the last plan from 12 cycles after its commit point (section 8.1). A read
+      // ACTIVE shows the last plan from 8 cycles after its record (section 8.1). A read
       // within two cycles of that switch is left unchecked, because the read's access cycle
       // lies a cycle or two before the model's current cycle.
-      const uint32_t latest = valleys_.back().active;
-      const uint32_t before = last_index() - 1 >= base_ ? valley(last_index() - 1).active : latest;
-      const int64_t shown = last_commit_cycle_ + kActiveAfterCommit;
+      uint32_t active = 0;
       uint32_t unsure = 0;
-      uint32_t active = latest;
-      if (last_commit_cycle_ >= 0 && now_ < shown + 2) {
-        active = before;
-        if (now_ >= shown - 2) unsure = latest ^ before;
+      for (const auto& entry : active_log_) {
+        if (now_ >= entry.first + 2) {
+          active = entry.second;
+          unsure = 0;
+        } else if (now_ >= entry.first - 2) {
+          unsure |= active ^ entry.second;
+        }
       }
       value = active | (fault_in_ << 16);
       mask = 0x00FF00FF & ~unsure;
@@ -512,6 +520,12 @@ void BlockModel::advance(int64_t cycle) {
       }
     }
 
+    // Step records
+    if (!step_records_.empty() && step_records_.front().first < best) {
+      best = step_records_.front().first;
+      kind = 6;
+    }
+
     if (kind < 0 || best > cycle) break;
     const int64_t at = std::max(best, now_);
     now_ = at;
@@ -528,6 +542,12 @@ void BlockModel::advance(int64_t cycle) {
       case 3: commit_ref(next_commit_, at); break;
       case 4: commit_phase(which, phases_[which].next_k, best); break;
       case 5: occur_valley(next_occur_, at); break;
+      case 6: {
+        const int64_t k = step_records_.front().second;
+        step_records_.pop_front();
+        if (k >= base_ + 1 && k <= last_index()) compute_offsets(k, best);
+        break;
+      }
       default: break;
     }
   }
@@ -598,7 +618,7 @@ void BlockModel::commit_ref(int64_t k, int64_t cycle) {
   valleys_.push_back(next);
   number_next(k);
   last_commit_cycle_ = cycle;
-  compute_offsets(k + 1, cycle);
+  compute_offsets(k + 1, cycle + kRefRecord);
   next_commit_ = k + 1;
 }
 
@@ -797,6 +817,13 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
 
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
                                     static_cast<unsigned>(fine_w_));
+
+  // The time base takes the step in S = R + 9, so a reference commit point before S still
+  // commits its valley at the old times (section 7.2)
+  const int64_t step_at = p.report + kPhaseStepAt;
+  while (next_commit_ <= last_index() && cycle_of(valley(next_commit_).z_int()) - kRefLead <= step_at) {
+    commit_ref(next_commit_, cycle_of(valley(next_commit_).z_int()) - kRefLead);
+  }
   apply_step(cycle, b, r.e_full, f.seq);
 
   // Reads return the new PHASE_ERR from R + 9 and the new ARRIVAL from R + 11
@@ -818,8 +845,9 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   have_last_e_ = false;
   misses_ = 0;
   if (state_ == kLos) state_ = kAcquire;
-  n_ = f.n_active;
-  arm_command(f, cycle);
+  take_count(f.n_active, step_at + kCountAfterStep);
+  arm_command(f, step_at + kArmAfterStep);
+  step_records(step_at);
 
   // Windows from the next boundary on
   const unsigned m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
@@ -884,8 +912,10 @@ void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
   lock_count_ = 0;
   misses_ = 0;
   phase_err_ = r.e_full;
-  n_ = f.n_active;
-  arm_command(f, cycle);
+  const int64_t step_at = p.report + (frequency ? kFreqStepAt : kReStepAt);
+  take_count(f.n_active, step_at + kCountAfterStep);
+  arm_command(f, step_at + kArmAfterStep);
+  step_records(step_at);
   if (frequency) {
     // I grows by D/(2M), the drift of two frames, through R(M) = round(2^(17 + L_M) / M)
     freq_stepped_ = true;
@@ -947,7 +977,7 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
 
   // Phase count, against the N recorded at the window's latched boundary (section 8.2)
   if (state_ == kAcquire) {
-    n_ = f.n_active;
+    take_count(f.n_active, p.report + kCountAfterReport);
   } else if (locked_) {
     for (const auto& r : n_records_) {
       if (r.first == window_k_ && r.second != f.n_active) {
@@ -957,7 +987,7 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
     }
   }
   if (jump) n_records_.clear();
-  arm_command(f, cycle);
+  arm_command(f, p.report + kArmAfterReport);
 
   // Frequency step on the first window after the phase step, then re-steps
   // on a change of CORR_VALID or a large error
@@ -1215,15 +1245,27 @@ bool BlockModel::next_boundary(int64_t after_cycle, unsigned& seq, int64_t& z_in
 // Planner
 // =============================================================================
 
-void BlockModel::arm_command(const Frame& f, int64_t cycle) {
-  (void)cycle;
+// A frame's command is armed in cycle from, R + 8 or S + 6 after a step, against the
+// sequence of that cycle (section 8.2)
+void BlockModel::arm_command(const Frame& f, int64_t from) {
   if (!f.cmd_valid) return;
-  if (cmd_pending_ && cmd_n_ == f.cmd_n_new && cmd_seq_ == f.cmd_apply_seq) return;
+  const bool repeat = cmd_pending_ && cmd_n_ == f.cmd_n_new && cmd_seq_ == f.cmd_apply_seq;
+  if (repeat && cmd_armed_from_ <= now_) return;
   cmd_pending_ = true;
   cmd_n_ = f.cmd_n_new;
   cmd_seq_ = f.cmd_apply_seq;
-  const unsigned ahead = (cmd_seq_ - seq_now_) & 0xFF;
+  cmd_armed_from_ = from;
+  const unsigned ahead = (cmd_seq_ - seq_at(from)) & 0xFF;
   cmd_late_ = ahead == 0 || ahead >= 128;
+}
+
+unsigned BlockModel::seq_at(int64_t cycle) const {
+  unsigned seq = seq_now_;
+  for (int64_t k = next_occur_; k <= last_index(); ++k) {
+    if (cycle_of(valley(k).z_int()) > cycle) break;
+    seq = valley(k).seq;
+  }
+  return seq;
 }
 
 void BlockModel::boundary_commands(int64_t k, int64_t cycle) {
@@ -1236,7 +1278,7 @@ void BlockModel::boundary_commands(int64_t k, int64_t cycle) {
     raise(kEvCmdLate, cycle);
     change_n(mismatch_n_, k, cycle);
   }
-  if (cmd_pending_ && (cmd_late_ || seq == cmd_seq_)) {
+  if (cmd_pending_ && cmd_armed_from_ <= cycle && (cmd_late_ || seq == cmd_seq_)) {
     raise(kEvCmdApply, cycle);
     if (cmd_late_) raise(kEvCmdLate, cycle);
     cmd_pending_ = false;
@@ -1249,14 +1291,21 @@ void BlockModel::change_n(unsigned n_new, int64_t k, int64_t cycle) {
     std::printf("  model %s N %u to %u at boundary period %lld cycle %lld\n", name.c_str(), n_, n_new,
                 static_cast<long long>(k), static_cast<long long>(cycle));
   }
-  n_ = n_new;
+  take_count(n_new, cycle);
+}
+
+// STATUS.N reads a count from cycle from on; a plan takes the value it reads at its record
+void BlockModel::take_count(unsigned n, int64_t from) {
+  if (now_ >= n_from_) n_prev_ = n_;
+  n_ = n;
+  n_from_ = from;
 }
 
 // Count changes due at the boundary with sequence seq, in the order they apply
-std::vector<unsigned> BlockModel::changes_due(unsigned seq) const {
+std::vector<unsigned> BlockModel::changes_due(unsigned seq, int64_t record) const {
   std::vector<unsigned> out;
   if (mismatch_pending_) out.push_back(mismatch_n_);
-  if (cmd_pending_ && (cmd_late_ || seq == cmd_seq_)) out.push_back(cmd_n_);
+  if (cmd_pending_ && cmd_armed_from_ <= record && (cmd_late_ || seq == cmd_seq_)) out.push_back(cmd_n_);
   return out;
 }
 
@@ -1307,9 +1356,8 @@ int64_t BlockModel::target_offset(unsigned phase, int64_t t_ref, unsigned n) con
 // A plan re-spreads when the block reads locked outside ACQUIRE in the cycle its
 // record arrives (section 8.1). LOCKED reads from D + 23 of the locking update,
 // so a record inside the report span of that cycle is ambiguous.
-bool BlockModel::locked_for_plan(int64_t cycle) {
+bool BlockModel::locked_for_plan(int64_t record) {
   if (!locked_ || state_ == kAcquire || plan_n_ == 0) return false;
-  const int64_t record = cycle + kRefRecord;
   const int64_t lock_reads = lock_cycle_ + kDecideAfterReport + kLockShown;
   const int64_t early = lock_reads - kReportSpan;
   const int64_t late = lock_reads + kReportSpan;
@@ -1323,37 +1371,55 @@ bool BlockModel::locked_for_plan(int64_t cycle) {
   return record >= lock_reads;
 }
 
-// Offsets of period k_next, at the reference commit point of period k_next - 1
-void BlockModel::compute_offsets(int64_t k_next, int64_t cycle) {
-  const int64_t t_ref = static_cast<int64_t>(staged_ >> 24);
+// Offsets of period k_next, planned from the record of the reference commit point of
+// period k_next - 1 or from a step record
+void BlockModel::compute_offsets(int64_t k_next, int64_t record) {
+  const int64_t cycle = record - kRefRecord;
+  const int64_t t_ref = static_cast<int64_t>(valley(k_next - 1).period >> 24);
   Valley& v = valley(k_next);
-  const bool placed = !locked_for_plan(cycle);
+  const bool placed = !locked_for_plan(record);
   const bool prev_boundary = k_next - 1 >= base_ && valley(k_next - 1).boundary && !valley(k_next - 1).occurred;
+  const unsigned n_shown = n_at(record);
+  if (record >= n_from_ - kReportSpan && record < n_from_ + kReportSpan && n_ != n_prev_) {
+    ++ambiguities_;
+    notes_.push_back("plan record inside the report span of a count taken in ACQUIRE");
+  }
+  last_record_ = record;
 
-  // Placed plans take the count of the boundary ahead as well
+  // The record whose period starts at a boundary takes the count that the boundary applies,
+  // and so do the records after it until the boundary passes
   if (placed) {
-    unsigned n_plan = n_;
-    if (prev_boundary) {
-      for (unsigned n_new : changes_due(valley(k_next - 1).seq)) n_plan = n_new;
+    unsigned n_plan = n_shown;
+    if (prev_boundary && planned_boundary_ == k_next - 1) {
+      n_plan = boundary_n_;
+    } else if (prev_boundary) {
+      for (unsigned n_new : changes_due(valley(k_next - 1).seq, record)) n_plan = n_new;
       planned_boundary_ = k_next - 1;
+      boundary_n_ = n_plan;
     }
     if (v.boundary) {
-      for (unsigned n_new : changes_due(v.seq)) n_plan = n_new;
+      for (unsigned n_new : changes_due(v.seq, record)) n_plan = n_new;
       planned_boundary_ = k_next;
+      boundary_n_ = n_plan;
     }
     plan_n_ = n_plan;
     start_waiting_ = false;
     for (auto& p : plan_) p.waiting = false;
   } else {
     // A count taken in ACQUIRE by the frame that locks the block re-spreads from the first locked plan
-    if (!(prev_boundary && planned_boundary_ == k_next - 1) && plan_n_ != n_) plan_change(n_, k_next, k_next, cycle);
+    if (!(prev_boundary && planned_boundary_ == k_next - 1) && plan_n_ != n_shown) {
+      plan_change(n_shown, k_next, k_next, cycle);
+    }
 
-    // Phase-count change of the boundary ahead, or of one passed since the last commit
+    // Phase-count change of the boundary ahead, or of one passed since the last commit. A late
+    // change and a command at one boundary are one change, to the command's N (section 8.2).
     if (v.boundary) {
-      for (unsigned n_new : changes_due(v.seq)) plan_change(n_new, k_next, k_next, cycle);
+      const std::vector<unsigned> due = changes_due(v.seq, record);
+      if (!due.empty()) plan_change(due.back(), k_next, k_next, cycle);
       planned_boundary_ = k_next;
     } else if (prev_boundary && planned_boundary_ != k_next - 1) {
-      for (unsigned n_new : changes_due(valley(k_next - 1).seq)) plan_change(n_new, k_next - 1, k_next, cycle);
+      const std::vector<unsigned> due = changes_due(valley(k_next - 1).seq, record);
+      if (!due.empty()) plan_change(due.back(), k_next - 1, k_next, cycle);
       planned_boundary_ = k_next - 1;
     }
   }
@@ -1380,10 +1446,22 @@ void BlockModel::compute_offsets(int64_t k_next, int64_t cycle) {
     v.offset[i] = p.off;
     if (p.started) v.active |= 1u << i;
   }
-  if (trace && v.active != valley(k_next - 1).active) {
-    std::printf("  model %s plan cycle %lld period %lld active 0x%02x N %u plan N %u state %s locked %d\n", name.c_str(),
-                static_cast<long long>(cycle), static_cast<long long>(k_next), v.active, n_, plan_n_,
-                state_name(state_), locked_);
+  if (trace && v.active != active_log_.back().second) {
+    std::printf("  model %s plan record %lld period %lld active 0x%02x N %u plan N %u state %s locked %d\n",
+                name.c_str(), static_cast<long long>(record), static_cast<long long>(k_next), v.active, n_shown,
+                plan_n_, state_name(state_), locked_);
+  }
+  active_log_.push_back({record + kActiveAfterRecord, v.active});
+  if (active_log_.size() > 4) active_log_.pop_front();
+}
+
+// A step sends the record of the period in progress in S + 4 and, when the next
+// valley's commit point has passed, that committed period again in S + 13 (section 7.2)
+void BlockModel::step_records(int64_t step_at) {
+  const int64_t first = std::max(step_at + kStepRecord, last_record_ + kRecordGap);
+  step_records_.push_back({first, next_occur_});
+  if (next_occur_ <= last_index() && valley(next_occur_).committed) {
+    step_records_.push_back({first + kStepRecordSecond, next_occur_ + 1});
   }
 }
 

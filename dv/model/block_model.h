@@ -35,6 +35,18 @@ constexpr int64_t kWordTrack = 17;
 constexpr int64_t kWordHold = 4;
 constexpr int64_t kActiveAfterCommit = 12;  // PHASE_STATUS.ACTIVE follows a plan from here
 constexpr int64_t kRefRecord = 4;           // plan record after the reference commit point
+constexpr int64_t kActiveAfterRecord = 8;   // PHASE_STATUS.ACTIVE follows a plan from here
+constexpr int64_t kRecordGap = 8;           // least spacing of two records
+constexpr int64_t kPhaseStepAt = 9;         // the time base takes a phase step in S = R + 9
+constexpr int64_t kReStepAt = 11;
+constexpr int64_t kFreqStepAt = 22;
+constexpr int64_t kStepRecord = 4;          // step records in S + 4 and S + 13
+constexpr int64_t kStepRecordSecond = 9;
+constexpr int64_t kCountAfterReport = 9;    // STATUS.N reads an ACQUIRE frame's count from R + 9
+constexpr int64_t kCountAfterStep = 7;      // or from S + 7 when the frame takes a step
+constexpr int64_t kLeadTaken = 3;           // the receiver takes a leading edge in n + 3
+constexpr int64_t kArmAfterReport = 8;      // a frame's command is armed in R + 8
+constexpr int64_t kArmAfterStep = 6;        // or in S + 6 when the frame takes a step
 constexpr int64_t kLockShown = 23;          // TRACK and LOCKED read from D + 23 of the locking update
 constexpr int64_t kFaultOff = 6;
 constexpr int64_t kLosOff = 4;
@@ -275,14 +287,18 @@ class BlockModel {
   void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf, unsigned norm);
 
   // Planner and phases
-  void arm_command(const Frame& f, int64_t cycle);
+  void arm_command(const Frame& f, int64_t from);
+  unsigned seq_at(int64_t cycle) const;
   void boundary_commands(int64_t k, int64_t cycle);
   void change_n(unsigned n_new, int64_t k, int64_t cycle);
-  std::vector<unsigned> changes_due(unsigned seq) const;
+  std::vector<unsigned> changes_due(unsigned seq, int64_t record) const;
   void plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64_t cycle);
   int64_t target_offset(unsigned phase, int64_t t_ref, unsigned n) const;
-  bool locked_for_plan(int64_t cycle);
-  void compute_offsets(int64_t k_next, int64_t cycle);
+  bool locked_for_plan(int64_t record);
+  void compute_offsets(int64_t k_next, int64_t record);
+  void step_records(int64_t step_at);
+  void take_count(unsigned n, int64_t from);
+  unsigned n_at(int64_t cycle) const { return cycle >= n_from_ ? n_ : n_prev_; }
   void commit_phase(unsigned i, int64_t k, int64_t cycle);
   void force_off(unsigned i, int64_t cycle, int64_t slack);
   bool phase_wants_run(unsigned i, int64_t cycle, uint32_t active) const;
@@ -371,9 +387,12 @@ class BlockModel {
 
   // Planner
   unsigned n_ = 0;
+  unsigned n_prev_ = 0;  // count that STATUS.N reads before n_from_
+  int64_t n_from_ = 0;
   bool cmd_pending_ = false;
   unsigned cmd_n_ = 0;
   unsigned cmd_seq_ = 0;
+  int64_t cmd_armed_from_ = 0;
   bool cmd_late_ = false;
   bool mismatch_pending_ = false;
   unsigned mismatch_n_ = 0;
@@ -391,7 +410,11 @@ class BlockModel {
   int64_t start_k_ = 0;
   unsigned waiting_low_ = 0;
   int64_t planned_boundary_ = -1;
+  unsigned boundary_n_ = 0;  // count a placed plan took for planned_boundary_
   std::vector<RespreadRecord> respread_log_;
+  std::deque<std::pair<int64_t, int64_t>> step_records_;  // record cycle and the period it plans
+  int64_t last_record_ = -1000;
+  std::deque<std::pair<int64_t, uint32_t>> active_log_;  // cycle from which ACTIVE shows a plan
 
   // Phases
   std::vector<PhaseRun> phases_;
