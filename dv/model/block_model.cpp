@@ -710,11 +710,15 @@ void BlockModel::frame(const RxFrame& rx) {
   }
   p.report = rx.lead_cycle + static_cast<int64_t>(bits) * kBitCycles;
   if (state_ == kOff) return;
+  // The hold waits only for a frame whose leading edge the receiver takes, in n + 3, while the
+  // window is open (section 5.2); n + 2 or n + 4 near a sampling instant leaves the open edge unsure
   if (window_active_) {
-    const bool always_on = state_ == kAcquire || state_ == kLos;
+    const int64_t taken = rx.lead_cycle + kLeadTaken;
     const int64_t hold_end = cycle_of(window_.hi) + kRxHold;
-    if ((always_on || rx.lead_cycle >= window_.rx_rise) && rx.lead_cycle <= hold_end) {
-      p.seen_by_window = true;
+    if (taken >= window_.rx_rise && rx.lead_cycle <= hold_end) p.seen_by_window = true;
+    if (window_.rx_rise > taken - 1 && window_.rx_rise <= taken + 1 && rx.lead_cycle <= hold_end) {
+      ++ambiguities_;
+      notes_.push_back("leading edge taken next to the cycle in which the window opens");
     }
   }
   pending_.push_back(p);
