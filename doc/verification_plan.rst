@@ -350,7 +350,9 @@ to 720 cycles and M of 6 to 16 with M·T at least 2,400 cycles, with a
 HOLDOVER_LIMIT of 2 to 6, random carrier modes, dead times and minimum pulse
 within the rule of section 16, and N of 1 to NPH·modules + 1. The period, the
 link delays and the position of a code fault are drawn so that every window
-decision stays clear of the reference commit points by the servo latency. A
+decision stays clear of the reference commit points by the servo latency, and
+every report clear of the valleys by six cycles, because the gain
+normalization counts the valleys up to the report (section 6.2). A
 code violation always leaves a high chip pair, because a long low run inside a
 frame lets the receiver take a new leading edge (section 4.3), which the model
 does not follow.
@@ -422,7 +424,8 @@ addresses inside and outside the map. The checks are listed below.
 
 soak_single runs 400 frames and soak_chain2 240, each followed by the quiet
 tail, which keeps a seed under five minutes at the shipped build. CI runs seeds
-1, 2 and 3. VP_SOAK_TRACE prints the operations and accesses, and
+1, 2 and 3, and VP_SOAK_STEPS sets another step count for longer runs outside
+CI. VP_SOAK_TRACE prints the operations and accesses, and
 VP_SOAK_QUIET runs the stream without them, which separates a failure of the
 operations from one of the stream.
 
@@ -431,7 +434,10 @@ compared, because the model does not predict them. CAP and LOCK are not cleared
 by the random W1C within SERVO_MAX_CYCLES + 40 cycles of a decision. A module
 is enabled again between frames only, because with the enable rising inside a
 frame the partial frame given to the model and the RTL's CODE_ERR still
-disagree in some runs, and a module is reset or disabled only
+disagree in some runs. A module below a reset module also waits while the
+module above receives a frame, because a frame forwarded into the front end's
+wake-up time reaches the RTL whole and the model as a partial frame. A module
+is reset or disabled only
 while it sends nothing on dn_tx, because the harness completes a downstream
 frame only when its sender finishes it. No duty beat is taken while registers
 are compared, and AXIS_ERR is kept out of the random W1C for 16 cycles after a

@@ -896,9 +896,29 @@ unsigned BlockModel::gain_norm(const Pending& p) {
     }
     return b;
   };
-  int64_t n = next_occur_ - window_k_;
-  if (next_occur_ <= last_index() && cycle_of(valley(next_occur_).z_int()) == p.report) ++n;
-  return bits(m + std::max<int64_t>(0, n));
+  // Valleys from the window's boundary up to report cycle r
+  auto valleys_to = [&](int64_t r) {
+    int64_t n = next_occur_ - window_k_;
+    for (int64_t k = std::max(base_, window_k_); k < next_occur_; ++k) {
+      if (cycle_of(valley(k).z_int()) > r) --n;
+    }
+    for (int64_t k = next_occur_; k <= last_index(); ++k) {
+      if (cycle_of(valley(k).z_int()) <= r) ++n;
+    }
+    return bits(m + std::max<int64_t>(0, n));
+  };
+
+  // A valley inside the report span can fall either side of R
+  const unsigned early = valleys_to(p.report + report_early_);
+  const unsigned late = valleys_to(p.report + report_late_);
+  if (early != late) {
+    ++ambiguities_;
+    char text[160];
+    std::snprintf(text, sizeof(text), "report at cycle %lld next to a valley that sets L %u or %u",
+                  static_cast<long long>(p.report), early, late);
+    notes_.push_back(text);
+  }
+  return valleys_to(p.report);
 }
 
 // Frequency step or re-step of a frame accepted in its window in ACQUIRE

@@ -252,6 +252,7 @@ class Soak {
   unsigned draw(unsigned n) { return static_cast<unsigned>(rng_() % n); }
   void note(const char* what, size_t i, unsigned value = 0);
   bool clear_of_commits(double period, double lo, double hi, double margin) const;
+  bool clear_of_valleys(double period, double at, double margin) const;
   bool frame_clear(double period) const;
   void draw_frame();
   unsigned fault_position(unsigned first, unsigned count, unsigned cycles_per, double delay_cycles);
@@ -305,17 +306,25 @@ bool Soak::clear_of_commits(double period, double lo, double hi, double margin) 
   return true;
 }
 
+// The gain normalization L counts the valleys up to the report (section 6.2), so
+// a report is also kept clear of the valleys
+bool Soak::clear_of_valleys(double period, double at, double margin) const {
+  const double x = std::fmod(at, period);
+  return x > margin && x < period - margin;
+}
+
 bool Soak::frame_clear(double period) const {
   const double cycle_ns = kNominalCycleFs / 1e6;
   const double link = link_ns_ / cycle_ns;
   const double hop = hop_ns_ / cycle_ns;
   const double accept0 = link + 936;
-  bool ok = clear_of_commits(period, accept0, accept0, 12) && clear_of_commits(period, link + 24, link + 38, 12);
+  bool ok = clear_of_commits(period, accept0, accept0, 12) && clear_of_commits(period, link + 24, link + 38, 12) &&
+            clear_of_valleys(period, accept0, 6);
   if (size_ > 1) {
     const double accept1 = accept0 + 958 + hop;
     const double arrival1 = accept1 - 936;
     ok = ok && clear_of_commits(period, accept1 - hop - 4, accept1 + 4, 12) &&
-         clear_of_commits(period, arrival1 + 24, arrival1 + 38, 12);
+         clear_of_commits(period, arrival1 + 24, arrival1 + 38, 12) && clear_of_valleys(period, accept1, 6);
   }
   return ok;
 }
