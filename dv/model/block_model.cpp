@@ -252,8 +252,9 @@ void BlockModel::apb_write(int64_t cycle, uint32_t addr, uint32_t data, unsigned
   }
   if (addr == reg::kFault) {
     const uint32_t clear = data & bytes & ((1u << nph_) - 1);
+    // The latch clears at the end of cycle a + 1, so a commit point from a + 2 on sees it (section 11)
     fault_latch_ &= ~(clear & ~fault_in_);
-    fault_log_.push_back({cycle, fault_latch_});
+    fault_log_.push_back({cycle + 1, fault_latch_});
     return;
   }
 
