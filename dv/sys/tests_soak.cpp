@@ -750,8 +750,10 @@ void Soak::op_reset() {
   enable_between_frames(i);
   m.ops_enabled = true;
 
-  // The module below loses its frames too
-  for (size_t k = i; k < size_; ++k) mods_[k].recover_fs = static_cast<double>(env_.now_fs());
+  // The module below loses its frames too, and a loss already drawn may end later
+  for (size_t k = i; k < size_; ++k) {
+    mods_[k].recover_fs = std::max(mods_[k].recover_fs, static_cast<double>(env_.now_fs()));
+  }
   ++fig_.resets;
 }
 
