@@ -746,8 +746,10 @@ without a commit point. The time base takes the step in cycle S, which is
 R + 9 for a phase step, R + 11 for a re-step and R + 22 for a frequency step,
 where R is the cycle in which the frame is reported. In cycle S + 4 it sends
 the record of the period in progress with its moved times. When the commit
-point of the next valley has already passed at the step, it then sends that
-committed period again with its moved times, in cycle S + 13. A step record
+point of the next valley ended in cycle S − 2 or earlier, at its time before
+the step, it then sends that committed period again with its moved times, in
+cycle S + 13. A commit point that ended in cycle S − 1 or S is dropped and
+taken again at its moved time, as any commit point. A step record
 that would come within 8 cycles of the record before it waits until 8 cycles
 have passed, and the second record follows the first by 9 cycles.
 
