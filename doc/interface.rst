@@ -810,12 +810,13 @@ once gates may run.
 The planner makes one plan from each reference record (section 7.2), and the
 record of the reference commit point of Z(k) plans the phases and offsets of
 period k + 1. A plan takes the N that STATUS.N reads in the cycle of its
-record, with one exception. The record whose planned period starts at a frame
-boundary takes the N that the boundary applies by the command or late change
-pending in the cycle of that record (section 8.2), and the records that follow
-it before the boundary passes take the same N. A command armed after that
-record still applies its N at the boundary (section 8.3), and plans take it
-from the first record after the boundary. The records that a phase step, a
+record, with one exception. When a command or late change is pending in the
+cycle of the record whose planned period starts at a frame boundary and is due
+at that boundary (section 8.2), that record takes the N it applies, and so do
+the records that follow before the boundary passes, whatever STATUS.N reads
+then. Without such a change every record takes STATUS.N. A command armed after
+that record still applies its N at the boundary (section 8.3), and plans take
+it from the first record after the boundary. The records that a phase step, a
 re-step or a frequency step sends make plans in the same way. STATUS.N reads
 the active count of an accepted frame, which N takes at once in ACQUIRE, from
 cycle R + 9, where R is the cycle in which the frame is reported, and
