@@ -461,9 +461,10 @@ frame at the new FRAME and P_NOM avoids this.
 
 In ACQUIRE and LOS the receiver stays on and no window applies before the
 step. The first CRC-valid SYNC frame takes the phase step (section 6.3). The
-boundary it is referred to is the most recent local frame boundary before the
-frame is reported, whatever its distance, and the local sequence counter
-takes the frame's sequence for that boundary. After the step, windows run as
+boundary it is referred to is the most recent local frame boundary whose
+valley lies in cycle R or earlier, where R is the cycle in which the frame is
+reported, whatever its distance, and the local sequence counter takes the
+frame's sequence for that boundary. After the step, windows run as
 in TRACK with the receiver held on.
 
 The frame accepted in the first window after that phase step only sets A, and
