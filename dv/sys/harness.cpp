@@ -117,6 +117,7 @@ void MasterLink::generate_until(int64_t t_fs) {
       if (!line.transitions.empty() && tr.t <= line.transitions.back().t) tr.t = line.transitions.back().t + 1;
       tr.level = next;
       tr.frame = frame_id;
+      tr.chip = static_cast<int>(c);
       line.transitions.push_back(tr);
       if (first) {
         lf.lead_fs = tr.t;
@@ -296,12 +297,17 @@ void Dut::classify_line(FrontEnd& fe, bool en) {
   const int64_t t_hi = edge_fs(m + 1);
 
   // Front end follows the enable of the previous cycle
-  if (en && !fe.en_prev) fe.on_fs = edge_fs(m - 1) + static_cast<int64_t>(wake_fs);
+  if (en && !fe.en_prev) {
+    fe.en_rise_fs = edge_fs(m - 1);
+    fe.on_fs = fe.en_rise_fs + static_cast<int64_t>(wake_fs);
+  }
   if (!en) fe.on_fs = -1;
   fe.en_prev = en;
 
-  auto deliver = [&](int64_t t, bool lvl, int frame_id) {
+  auto deliver = [&](int64_t t, bool lvl, int frame_id, int chip) {
+    const int64_t low_fs = fe.low_fs;
     fe.level = lvl;
+    if (!lvl) fe.low_fs = t;
     const double dt = static_cast<double>(t - t_lo);
     const double to_end = static_cast<double>(t_hi - t);
     int sampler = 0;
@@ -326,17 +332,40 @@ void Dut::classify_line(FrontEnd& fe, bool en) {
     const unsigned max_code = (1u << fine_w) - 1;
     const unsigned code = std::min<unsigned>(static_cast<unsigned>(dt / fine_fs()), max_code);
     bool leading = false;
+    bool own = false;
     bool partial = false;
-    // A frame met again after the enable rose anew or after a reset is a partial frame
     if (lf && (!lf->seen || lf->seen_on_fs != fe.on_fs)) {
       leading = true;
-      partial = lf->seen || t != lf->lead_fs;
+      own = !lf->seen && t == lf->lead_fs;
       lf->seen = true;
       lf->seen_on_fs = fe.on_fs;
     }
+
+    // Only an enable rising on a line not yet idle opens a partial frame
+    if (leading) partial = static_cast<double>(t - low_fs) < 16 * cycle_fs_ && fe.en_rise_fs > low_fs;
+
+    // Tail of a frame taken as a frame of its own, from the chip the sampler sees first
+    std::shared_ptr<const std::vector<uint8_t>> chips;
+    bool complete = true;
+    if (leading) {
+      chips = lf->chips;
+      complete = lf->complete;
+    }
+    if (leading && !own && !partial) {
+      int64_t first = chip;
+      if (first < 0) first = std::llround(static_cast<double>(t - lf->lead_fs) / (kChipCycles * cycle_fs_));
+      const auto offset = static_cast<size_t>(std::max<int64_t>(first, 0));
+      auto tail = std::make_shared<std::vector<uint8_t>>();
+      if (offset < lf->chips->size()) {
+        tail->assign(lf->chips->begin() + static_cast<std::ptrdiff_t>(offset), lf->chips->end());
+      }
+      if (!lf->complete) lf->fragments.emplace_back(std::max(offset, lf->chips->size()), tail);
+      chips = tail;
+    }
+
     const bool drop = leading && lf->plan.drop_tdc;
     if (!drop) fe.tdc.push_back({m + 2, code});
-    if (leading && !partial && !drop && rst_) {
+    if (leading && own && !partial && !drop && rst_) {
       lf->stamped = true;
       lf->ts_fine = ((m - origin_) << fine_w) + code;
       lf->ts_edge = m + 1;
@@ -346,14 +375,22 @@ void Dut::classify_line(FrontEnd& fe, bool en) {
       RxFrame rx;
       rx.lead_cycle = m - origin_;
       rx.tdc_code = drop ? -1 : static_cast<int>(code);
-      rx.chips = lf->chips;
-      rx.complete = lf->complete;
+      rx.chips = chips;
+      rx.complete = complete;
       rx.partial = partial;
       model->frame(rx);
     }
   };
 
-  if (fe.on_fs < 0 && fe.level) deliver(t_lo, false, -1);
+  // Front end wakes on a high line, inside the chip that the last line transition began
+  auto wake_high = [&] {
+    int chip = fe.raw_frame >= 0 ? fe.raw_chip : -1;
+    const double into = static_cast<double>(fe.on_fs - fe.raw_fs) / (kChipCycles * cycle_fs_);
+    if (chip >= 0) chip += static_cast<int>(std::llround(into));
+    deliver(fe.on_fs, true, fe.raw_frame, chip);
+  };
+
+  if (fe.on_fs < 0 && fe.level) deliver(t_lo, false, -1, -1);
   bool on_handled = !(fe.on_fs >= t_lo && fe.on_fs < t_hi);
   auto& trs = fe.line->transitions;
   while (!trs.empty() && trs.front().t < t_hi) {
@@ -361,13 +398,16 @@ void Dut::classify_line(FrontEnd& fe, bool en) {
     trs.pop_front();
     if (!on_handled && tr.t >= fe.on_fs) {
       on_handled = true;
-      if (fe.raw && !fe.level) deliver(fe.on_fs, true, -1);
+      if (fe.raw && !fe.level) wake_high();
     }
     fe.raw = tr.level;
+    fe.raw_fs = tr.t;
+    fe.raw_frame = tr.frame;
+    fe.raw_chip = tr.chip;
     const int64_t t = std::max(tr.t, t_lo);
-    if (fe.on_fs >= 0 && t >= fe.on_fs && tr.level != fe.level) deliver(t, tr.level, tr.frame);
+    if (fe.on_fs >= 0 && t >= fe.on_fs && tr.level != fe.level) deliver(t, tr.level, tr.frame, tr.chip);
   }
-  if (!on_handled && fe.raw && !fe.level) deliver(fe.on_fs, true, -1);
+  if (!on_handled && fe.raw && !fe.level) wake_high();
 }
 
 // =============================================================================
@@ -400,6 +440,7 @@ void Dut::transmit(TxPort& port, bool out) {
     if (!line.transitions.empty() && tr.t <= line.transitions.back().t) tr.t = line.transitions.back().t + 1;
     tr.level = out;
     tr.frame = port.frame;
+    if (port.frame >= 0) tr.chip = static_cast<int>((m - port.lead_edge) / kChipCycles);
     line.transitions.push_back(tr);
     if (port.frame >= 0) {
       LinkFrame& lf = line.frames[static_cast<size_t>(port.frame)];
@@ -415,6 +456,10 @@ void Dut::transmit(TxPort& port, bool out) {
     const int64_t k = m - port.lead_edge;
     if (k % kChipCycles == kChipCycles / 2) {
       lf.chips->push_back(out ? 1 : 0);
+      const size_t chip = lf.chips->size() - 1;
+      for (auto& fragment : lf.fragments) {
+        if (chip >= fragment.first) fragment.second->push_back(out ? 1 : 0);
+      }
       if (lf.chips->size() == 12) {
         const unsigned type = ((*lf.chips)[8] << 1) | (*lf.chips)[10];
         port.chips_expected = 2 * frame_length(type);

@@ -50,6 +50,7 @@ struct Transition {
   int64_t t = 0;  // fs
   bool level = false;
   int frame = -1;  // index of the frame record
+  int chip = -1;   // chip of that frame which begins here
 };
 
 // Per-frame plan, filled by the master and editable by test hooks
@@ -74,6 +75,9 @@ struct LinkFrame {
   bool complete = true;  // false while a module is still sending it
   bool seen = false;
   int64_t seen_on_fs = -1;  // front-end on time when the receiver first saw it
+
+  // Tails taken as frames of their own, filled while the frame is still being sent
+  std::vector<std::pair<size_t, std::shared_ptr<std::vector<uint8_t>>>> fragments;
 
   // Launch and leading-edge timestamp, each in its module's fine time
   bool launched = false;
@@ -150,6 +154,11 @@ struct FrontEnd {
   int64_t on_fs = -1;  // front end delivers the line from this time
   bool level = false;  // delivered level
   bool raw = false;    // line level
+  int64_t raw_fs = 0;  // last line transition, with its frame and chip
+  int raw_frame = -1;
+  int raw_chip = -1;
+  int64_t low_fs = 0;       // delivered level low since
+  int64_t en_rise_fs = -1;  // last rise of the enable
   std::deque<std::pair<int64_t, bool>> seen;  // sampler edge and level
   bool sampled = false;
   std::deque<std::pair<int64_t, unsigned>> tdc;  // report cycle and code
