@@ -450,11 +450,12 @@ neither PHASE_CFG.BASE nor the fault inputs are drawn.
 
 Seeds 1 to 12 of both tests were run at the shipped build, and seeds 1 to 5 at
 NPH = 1 with FINE_W = 4 and at NPH = 8 with FINE_W = 6, outside CI. At the
-shipped build all of them failed, mostly where the model and the RTL differ on
-points that the specification left open, and after the later changes of the
-test and the model seeds 5 and 6 of soak_single and seed 2 of soak_chain2
-pass. The known issues list the first failure of each CI seed and sum up the
-other seeds, also those of the two other builds.
+shipped build all of them failed at first, mostly where the model and the RTL
+differed on points that the specification left open. With the rules since
+written into the specification and followed by the model, and one modulator
+fix, seeds 1 to 3 of soak_single and seeds 1 and 3 of soak_chain2 pass at the
+shipped build. Seed 2 of soak_chain2 and the seeds outside CI, also those of
+the two other builds, are in the known issues.
 
 4 Targets
 =========
