@@ -416,3 +416,45 @@ README record, so it was not reviewed.
      - minor
      - change not taken
      - none
+
+7 Threshold re-step review
+==========================
+
+A change of the acquisition rule was proposed because a loop error close to
+2·LOCK_THRESH can hold a module in threshold re-steps for many frames (a soak
+probe relocked 212 periods after a module reset against 200). A re-step on the
+threshold would move the carrier by the whole e_full and clear e_last. One
+reviewer read the changed text with only the requirements and the
+specification. The change was not taken, because it needs the three fixes
+below first.
+
+.. list-table:: Threshold re-step
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - W2-1
+     - The re-step zeroes the phase but leaves the period word of the last
+       update in force, so at M = 28 with e_last = 60 the next frame measures
+       about −66 fine steps and takes a false frequency step of about 46 ppm.
+     - serious
+     - not taken yet: the re-step must also stage P = P_NOM + I
+     - none
+   * - W2-2
+     - A frame whose CORR_VALID changes with a hop delay above 64 fine steps
+       meets both re-step rules, which give different moves, e_last and A.
+     - serious
+     - not taken yet: a change of CORR_VALID must win, also for the rule on
+       the following frame
+     - none
+   * - W2-3
+     - The re-step after a frequency step is neither kind in the changed text,
+       so its move and its A are no longer given.
+     - minor
+     - not taken yet: every re-step but the threshold one moves by
+       e_full − e_last
+     - none
