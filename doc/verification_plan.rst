@@ -189,8 +189,11 @@ chain of modules. They are listed below with the targets they measure.
                        without 200 ps RMS jitter: HOP_DELAY equal to section 12.4
                        from the harness timestamps and within its bound, every
                        turnaround (12.5) and forwarded correction (12.1) recomputed,
-                       constant residence, no request while a SYNC frame is in
-                       progress; also at NPH = 1, FINE_W = 4 and NPH = 8, FINE_W = 6
+                       with the old hop delay before and the new one after the
+                       cycles of section 12.3 in which a done run's hop delay comes
+                       into use, constant residence, no request while a SYNC frame
+                       is in progress; also at NPH = 1, FINE_W = 4 and NPH = 8,
+                       FINE_W = 6
    chain_2m_m9,        master and two modules at 2 MHz with M = 9 (M·T = 2,160
    chain_2_mt2048,     cycles) and at 1.875 MHz with M = 8 (M·T = 2,048 cycles, the
    chain_2048_short    least that section 16 allows in a chain), ±100 ppm, 200 ps
@@ -432,11 +435,13 @@ operations from one of the stream.
 Some points are left out on purpose. CMD_APPLY, CAL_DONE and CAL_FAIL are not
 compared, because the model does not predict them. CAP and LOCK are not cleared
 by the random W1C within SERVO_MAX_CYCLES + 40 cycles of a decision. A module
-is enabled again between frames only, because with the enable rising inside a
-frame the partial frame given to the model and the RTL's CODE_ERR still
-disagree in some runs. A module below a reset module also waits while the
-module above receives a frame, because a frame forwarded into the front end's
-wake-up time reaches the RTL whole and the model as a partial frame. A module
+is enabled again between frames only, because the fragment that the receiver
+takes when the front end's wake-up ends inside a frame is not compared in these
+tests. The bench gives the model that fragment from its first rising chip
+boundary, and estimates the first chip when the wake-up ends on a high line.
+A module below a reset module also waits while the module above receives a
+frame, because the model decides the report cycle of a fragment of a frame
+still being forwarded from its type alone. A module
 is reset or disabled only
 while it sends nothing on dn_tx, because the harness completes a downstream
 frame only when its sender finishes it. No duty beat is taken while registers

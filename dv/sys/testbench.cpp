@@ -463,7 +463,13 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
       ++h.no_follows;
     }
 
-    const bool after_run = h.complete && out.launch_fine > h.done_fine + (int64_t{200} << fw);
+    // Hop delay in use 32 + FINE_W to 118 + 3·FINE_W cycles after the last good report, which lies within
+    // a cycle of done_fine, and taken by the forwarder 22 cycles before the launch (section 12.3)
+    const int64_t taken_cycle = (out.launch_fine >> fw) - 22;
+    const int64_t report_first = (h.done_fine >> fw) - 1;
+    const int64_t report_last = (h.done_fine >> fw) + 1;
+    const bool after_run = h.complete && taken_cycle >= report_last + 118 + 3 * static_cast<int64_t>(fw);
+    const bool before_use = h.complete && taken_cycle < report_first + 32 + static_cast<int64_t>(fw);
     bool with_new = false, with_old = false;
     for (int32_t y : y_near(up, (out.launch_fine >> fw) - 22)) {
       const int64_t base = int64_t{src_frame.corr} + to_units(res, y, fw) - half;
@@ -471,7 +477,9 @@ HopCheck check_hop(Env& env, Dut& up, Dut& dn, double delay_fs, const Master& ma
       with_old = with_old || clamp(base + hop_before, 0, 0xFFFFFF) == o.frame.corr;
     }
     ++h.fwd_checked;
-    const bool ok = after_run ? with_new : (with_new || with_old);
+    bool ok = with_new || with_old;
+    if (after_run) ok = with_new;
+    if (before_use) ok = with_old;
     const bool cv_ok = !o.frame.corr_valid || src_frame.corr_valid;
     if (after_run && !with_new && with_old) ++h.fwd_old_hop;
     if (!ok || !cv_ok) {
