@@ -718,8 +718,10 @@ slice. The valley occurs at the fine time of the integer part of Z(k). Every M
 valleys is a frame boundary (M = FRAME.M, 0 meaning 256), which advances the
 8-bit local sequence counter, so sequences, commands and windows keep running
 in holdover. The period index counts 0 .. M − 1 and is 0 in the period that
-starts at a boundary. After reset and in OFF the reference carrier runs at
-P_NOM from Z(0) = 0 with sequence 0.
+starts at a boundary. After reset the reference carrier runs at P_NOM from
+Z(0) = 0 with sequence 0. Clearing CTRL.EN does not restart it. In OFF it
+runs on from the Z it has, fraction included, and every period takes P_NOM
+(section 6.1), so the fraction of Z changes only by the fraction of P_NOM.
 
 The period index of valley Z(k+1) is formed after the reference commit point
 of Z(k) (section 7.2), from the FRAME value in the second cycle after that
