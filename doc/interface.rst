@@ -730,9 +730,10 @@ more. A FRAME write therefore applies from the next commit point, and when the
 index has already reached the new M, the next valley is a frame boundary. In
 OFF the staged period word is P_NOM (section 6.1), so a P_NOM write in OFF
 applies from the first reference commit point after it. The staged word is
-P_NOM from the cycle after the write that clears CTRL.EN, and a servo job in
-flight then is abandoned without staging its word, so every reference commit
-point from that cycle on takes P_NOM.
+P_NOM from cycle a + 2 of a write in cycle a that clears CTRL.EN, the first
+cycle in which the sync state is OFF, and a servo job in flight then is
+abandoned without staging its word. The reference commit point that ends
+cycle a + 1 still takes the previous word, and every later one takes P_NOM.
 
 7.2 Commit points
 -----------------
