@@ -458,9 +458,8 @@ NPH = 1 with FINE_W = 4 and at NPH = 8 with FINE_W = 6, outside CI. At the
 shipped build all of them failed at first, mostly where the model and the RTL
 differed on points that the specification left open. With the rules since
 written into the specification and followed by the model, and one modulator
-fix, seeds 1 to 3 of soak_single and seeds 1 and 3 of soak_chain2 pass at the
-shipped build. Seed 2 of soak_chain2 and the seeds outside CI, also those of
-the two other builds, are in the known issues.
+fix, seeds 1 to 3 of both tests pass at the shipped build. The seeds outside
+CI, also those of the two other builds, are in the known issues.
 
 4 Targets
 =========

@@ -1237,10 +1237,18 @@ void BlockModel::enter_off(int64_t cycle) {
   cmd_pending_ = false;
   mismatch_pending_ = false;
 
-  // From the cycle after the write that clears CTRL.EN every commit point takes
-  // P_NOM, and a servo job in flight stages nothing (section 7.1)
-  pending_stage_.clear();
-  stage(cycle, cycle, p_nom);
+  // The commit point that ends the cycle after the write still takes the old
+  // word, and P_NOM holds from the cycle after that (section 7.1). A job staged
+  // by then is kept, one that would stage later is abandoned.
+  const int64_t from = cycle + 1;
+  std::vector<Staged> kept;
+  for (Staged s : pending_stage_) {
+    if (s.lo >= from) continue;
+    s.hi = std::min(s.hi, from);
+    kept.push_back(s);
+  }
+  pending_stage_ = kept;
+  stage(from, from, p_nom);
   for (unsigned i = 0; i < nph_; ++i) force_off(i, cycle, 4);
 }
 
