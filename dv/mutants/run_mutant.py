@@ -34,7 +34,7 @@ def main():
     work = (Path(args.build) / mid).resolve()
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    for item in ("rtl", "dv", "tools", "Makefile"):
+    for item in ("rtl", "dv", "sw", "doc", "tools", "Makefile"):
         src = ROOT / item
         if src.is_dir():
             shutil.copytree(src, work / item)
