@@ -113,9 +113,9 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Module reset alone in a locked chain | under 200 periods | 128 periods | sys/module_reset_alone |
 | Two-module chain at M·T = 2,160 / 2,048 cycles, the least a chain allows | under 200 periods, 250 ps RMS, 1 ns peak, no forwarded frame delayed | 183 / 174 periods, module 2 at 131 / 140 ps RMS, 541 / 631 ps peak, every frame launched 958 to 960 cycles after its leading edge | sys/chain_2m_m9, sys/chain_2_mt2048 |
 | Module below enabled after a failed first run | CORR_VALID clear until a run is done, repeat after 64 frames | clear on all 77 frames before the run, repeat on the 64th frame, done 1,040 periods after the enable | sys/cal_below_late |
-| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +9.6 ps (39,579 cells, 8,994 flops, 6,208 µm²) | make synth |
-| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +160.0 / +483.1 ps, hold +44.2 / +9.9 ps | make pnr |
-| Router DRC violations, unrouted nets | 0 | 0, 0 (44,118 cells, 6,603 µm² in a 12,386 µm² core) | make pnr |
+| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +5.9 ps (39,610 cells, 8,995 flops, 6,212 µm²) | make synth |
+| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +203.2 / +505.6 ps, hold +42.8 / +8.9 ps | make pnr |
+| Router DRC violations, unrouted nets | 0 | 0, 0 (44,023 cells, 6,595 µm² in a 12,392 µm² core) | make pnr |
 | Routed netlist against the RTL | equal | proved | make equiv |
 | Synthesized netlist | passes a lock and pulses test, leaves reset known | sys/pulses passes (1,272 edges), every control output known from the second reset cycle | make gate-sim |
 | Line and branch coverage of the RTL | 90 % | 96.1 % lines, 98.1 % branches, 45 of 49 cover points hit and 4 excluded with reasons | make coverage |
@@ -129,21 +129,26 @@ local phase active and one duty beat per phase per period.
 
 Each line gives the issue and its reason. Checks that fail for a listed reason
 are named in `dv/known_issues.txt` and do not fail CI. Release 1.0 is not
-marked, because the soak tests below still disagree with the reference model
-in cases whose cause is not settled, so the absence of data corruption cannot
-be claimed yet.
+marked, and VERSION reads 0.9, because soak runs outside CI still disagree
+with the reference model in cases whose cause is not followed to the end, so
+the absence of data corruption cannot be claimed yet.
 
-- The constrained-random soak tests fail against the reference model at the
-  shipped build (sys/soak_single at seeds 1 to 3, sys/soak_chain2 at seeds 1
-  and 3; seed 2 passes), and probes at more seeds and at NPH = 1 and 8 fail
-  as well. Every case settled
-  so far was the model behind a rule that the specification now states (the
-  re-step after a miss, FRAME and P_NOM writes, the window-open rule of
-  WIN_REJ, the holdover count, the LOS force cycle, the active count at a
-  boundary, PHASE_STATUS.ACTIVE), and none showed the RTL breaking the
-  specification. Still open: PHASE_ERR one fine step from the model after
-  some disturbances, the start of a phase added next to the lock decision,
-  and the model's active set after a command.
+- The constrained-random soak tests (sys/soak_single and sys/soak_chain2)
+  pass at seeds 1 to 3 at the shipped build. Runs outside CI at more seeds
+  (4 to 16 at the shipped build, 1 to 6 at NPH = 1 with FINE_W = 4 and at
+  NPH = 8 with FINE_W = 6) still stop on disagreements with the model at
+  some seeds, each listed in `dv/known_issues.txt`: PHASE_STATUS.ACTIVE right
+  after a phase step, PHASE_ERR at a phase step whose boundary lies inside
+  the report span, the sequence after a reset at NPH = 1, ACTIVE in ACQUIRE
+  after a missed window, and one PHASE_ERR difference in a run four times
+  longer. Each of these was traced to the model, the test or a wording of the
+  specification as far as it was followed, but three were not followed to
+  the end, and no run showed an overlap, a dead-time breach, a watchdog or a
+  hang. The soak tests and the new link tests found four faults of the RTL,
+  now fixed: a pending phase-count command that stayed pending for ever
+  across OFF, a phase started by a re-spread that could lose its first
+  valley, a window held past its end by a frame already in decode, and a
+  forwarded frame that could carry CORR_VALID with the old hop delay.
 - Module 4 of the four-module chain at M = 16 tracks at 271 ps RMS against
   250 ps at seed 3 (seeds 1 and 2 give 145 and 224 ps). Its mean offset of
   about −220 ps is the sum of three calibrated hop errors (+28, +45 and
@@ -154,8 +159,10 @@ be claimed yet.
   taken: its extra exchanges keep module 4's receiver on for 15.8 % from the
   end of its calibration in sys/chain_4_m16_every, against 15 %, and the
   test's link model draws calibration and SYNC frames from one jitter stream,
-  so the schedules cannot yet be compared like for like. A refinement to 16
-  exchanges left seed 3 at 255 ps RMS in the same way.
+  so the schedules cannot yet be compared like for like (design review,
+  section 6). A refinement to 16 exchanges left seed 3 at 255 ps RMS, and a
+  reset LOG2 of 4 gave 222 ps but moved the lock of sys/chain_2m_m9 to 255
+  periods and the peak of sys/chain_4_m8 seed 1 to 1,074 ps.
 - At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,075 ps
   peak against 1 ns, at 220 ps RMS. At this M module 4 can lock with up to
   about 0.9 ns of carrier error, which the track gains remove over about 400
@@ -167,7 +174,13 @@ be claimed yet.
   copies of the RTL: a lower reset LOCK_THRESH changes nothing, and a lock
   count that restarts on drift together with the full acquire gains in the
   first hand-over updates meets 1 ns but moves the last lock from 180 to 236
-  periods against 200, so neither was taken.
+  periods against 200, so neither was taken. At seeds 2 to 12, outside the
+  test list, the valley target is also missed at seeds 2, 5, 7 and 9 (worst
+  1,978 ps, mostly at modules 6 to 8), and the last module locks after up to
+  276 periods. Each module from the second on takes its CORR_VALID re-step
+  about four frames before lock, which copies one frame's timestamp noise
+  into its phase, and the last modules report their frames more than M
+  periods after the boundary, where four acquire updates leave much of it.
 - At 2 MHz with M = 221 (the largest M that the reset window allows there) a
   module locks after 1,813 periods against the 1,768 of eight frames. The
   200-period lock target cannot be met at that M by the acquisition
@@ -196,8 +209,8 @@ be claimed yet.
 - A FRAME or P_NOM write in OFF in the middle of a frame makes the first
   window after the next phase step miss, which costs about two frames of
   relock (section 5.2 of the specification).
-- The synthesis margin is thin: +9.6 ps of setup slack at the slow corner
-  with the estimated clock tree (the synthesizer's own estimate is +5.2 ps).
+- The synthesis margin is thin: +5.9 ps of setup slack at the slow corner
+  with the estimated clock tree (the synthesizer's own estimate is +4.5 ps).
   Routing meets timing at both corners with margin, but an RTL change must
   re-run `make synth` and `make pnr`.
 - One track update of the servo on an earlier RTL put the integrator one term
@@ -205,8 +218,19 @@ be claimed yet.
   found, and the registers of every module of the chain tests are now compared
   with the model after every window (sys/chain_4_m16_every in CI) without a
   mismatch, so the case is not reproduced but not explained either.
-- The model's report cycle is known only within −2 to +16 cycles, the model
-  does not extend a window's hold for a frame flagged CAL_FOLLOWS, and a late
-  FRAME write renumbers a valley but keeps the planned offsets in the model
-  (verification plan). No directed test yet enables the receiver in the middle
-  of a frame or sends a long low-chip run after a code violation.
+- The model does not extend a window's hold for a frame flagged CAL_FOLLOWS,
+  and a late FRAME write renumbers a valley but keeps the planned offsets in
+  the model (verification plan). The soak tests leave out on purpose the
+  fragment of a frame cut by the front end's wake-up, PHASE_CFG.BASE, the
+  fault inputs and P_NOM writes while enabled (verification plan).
+- A phase-count command armed in the first cycle in which its boundary's
+  sequence shows still applies at that boundary, but raises CMD_LATE
+  (section 8.2 of the specification).
+- A window whose end has already passed when it starts, while a frame is in
+  decode, ends at once as a miss. The specification gives no decision cycle
+  for that case.
+- In acquisition a re-step on the threshold keeps the loop's own phase error,
+  so a loop error close to the threshold can hold a module in re-steps for
+  several frames (212 periods to relock in one soak run against 200). Moving
+  by the whole error was reviewed and needs three fixes before it can be
+  taken (design review, section 7).
