@@ -118,7 +118,7 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Router DRC violations, unrouted nets | 0 | 0, 0 (44,023 cells, 6,595 µm² in a 12,392 µm² core) | make pnr |
 | Routed netlist against the RTL | equal | proved | make equiv |
 | Synthesized netlist | passes a lock and pulses test, leaves reset known | sys/pulses passes (1,272 edges), every control output known from the second reset cycle | make gate-sim |
-| Line and branch coverage of the RTL | 90 % | 96.1 % lines, 98.1 % branches, 45 of 49 cover points hit and 4 excluded with reasons | make coverage |
+| Line and branch coverage of the RTL | 90 % | 96.1 % lines, 97.6 % branches, 46 of 50 cover points hit and 4 excluded with reasons | make coverage |
 
 The enabled-flop share counts every flop except those named in section 1.3 of
 the specification. A gated flop counts in each cycle in which its gate is
