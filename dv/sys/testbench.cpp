@@ -65,6 +65,20 @@ void Bench::program() {
 
 void Bench::enable(bool gates) { env.enable(*dut, gates); }
 
+void Bench::run_to(double t_fs) {
+  env.run_until([&] { return static_cast<double>(env.now_fs()) >= t_fs; }, static_cast<int64_t>(50 * period_fs()));
+}
+
+Line& attach_tx(Env& env, TxPort*& port_slot) {
+  env.lines.push_back(std::make_unique<Line>());
+  Line& line = *env.lines.back();
+  env.ports.push_back(std::make_unique<TxPort>());
+  TxPort& port = *env.ports.back();
+  port.line = &line;
+  port_slot = &port;
+  return line;
+}
+
 double Bench::wait_lock(double limit_periods) {
   const int64_t start = env.now_fs();
   const int64_t limit = static_cast<int64_t>(limit_periods * period_fs());

@@ -61,6 +61,9 @@ struct Bench {
   // Run until the module reports LOCKED; returns carrier periods from enable, or -1
   double wait_lock(double limit_periods);
 
+  // Run to a time in fs, for at most 50 carrier periods
+  void run_to(double t_fs);
+
   // Run frame by frame; after each window outcome the registers are compared
   // with the model at a quiet point and the events are cleared
   void run_frames(unsigned frames, bool check = true, const std::function<void(unsigned)>& each = nullptr);
@@ -101,6 +104,9 @@ struct ChainBench {
   Dut& dut(size_t i) { return *mods[i]->dut; }
   Master& master() { return *mods[0]->master; }
 };
+
+// New line driven by a module's transmitter port and read by the test
+Line& attach_tx(Env& env, TxPort*& port_slot);
 
 // Master sequence of the frame in force at a time, on a link
 unsigned master_seq_at(const Master& master, const MasterLink& link, double t_fs);

@@ -113,14 +113,9 @@ void cal_responses(Env& env) {
   const unsigned fw = d.fine_w;
 
   // Down link with the test on the far end
-  env.lines.push_back(std::make_unique<Line>());
-  Line& down = *env.lines.back();
+  Line& down = attach_tx(env, d.dn_tx_port);
   env.lines.push_back(std::make_unique<Line>());
   Line& back = *env.lines.back();
-  env.ports.push_back(std::make_unique<TxPort>());
-  TxPort& port = *env.ports.back();
-  port.line = &down;
-  d.dn_tx_port = &port;
   d.dn_line = &back;
 
   b.start();
@@ -749,12 +744,7 @@ void cal_answer_busy(Env& env) {
   });
 
   // Response line of the module, read by the test
-  env.lines.push_back(std::make_unique<Line>());
-  Line& answers = *env.lines.back();
-  env.ports.push_back(std::make_unique<TxPort>());
-  TxPort& port = *env.ports.back();
-  port.line = &answers;
-  d.up_tx_port = &port;
+  Line& answers = attach_tx(env, d.up_tx_port);
 
   b.start();
   b.enable();

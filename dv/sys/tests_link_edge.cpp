@@ -48,15 +48,7 @@ void clear_counts(Env& env, Dut& d) {
 }
 
 // Down line of a single module, read by the test
-Line& attach_down(Env& env, Dut& d) {
-  env.lines.push_back(std::make_unique<Line>());
-  Line& down = *env.lines.back();
-  env.ports.push_back(std::make_unique<TxPort>());
-  TxPort& port = *env.ports.back();
-  port.line = &down;
-  d.dn_tx_port = &port;
-  return down;
-}
+Line& attach_down(Env& env, Dut& d) { return attach_tx(env, d.dn_tx_port); }
 
 // SYNC frames with a sequence launched on the down line from a frame index on
 unsigned forwarded(const Line& down, size_t from, unsigned seq) {
@@ -222,9 +214,6 @@ void link_enable_mid(Env& env) {
   rises.attach(d);
   b.start();
 
-  auto run_to = [&](double t_fs) {
-    env.run_until([&] { return static_cast<double>(env.now_fs()) >= t_fs; }, static_cast<int64_t>(50 * b.period_fs()));
-  };
   auto generated = [&](unsigned j) {
     env.run_until([&] { return find_frame(up, j) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
     return find_frame(up, j);
@@ -248,10 +237,10 @@ void link_enable_mid(Env& env) {
     const double edge = static_cast<double>(frag.chip * kChipCycles);
 
     // The write's enable reaches the front end about one cycle later than the window's
-    run_to(static_cast<double>(lead) + (edge - 4) * cycle - d.wake_fs - 3 * cycle);
+    b.run_to(static_cast<double>(lead) + (edge - 4) * cycle - d.wake_fs - 3 * cycle);
     const int64_t write_fs = env.now_fs();
     b.enable();
-    run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+    b.run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
     const double into = rises.into(d, lead, write_fs);
     const Counts c = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
@@ -280,7 +269,7 @@ void link_enable_mid(Env& env) {
     }
     const unsigned seq_next = up.frames[static_cast<size_t>(fn)].plan.frame.seq;
     const double lead_next = static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs);
-    run_to(lead_next + (kSyncCycles + 160) * cycle);
+    b.run_to(lead_next + (kSyncCycles + 160) * cycle);
     const Counts c2 = counts(env, d);
     const uint32_t st2 = b.status();
     const bool taken = (st2 & kStepped) && (st2 & 7) == kAcquire && c2.code == c.code && c2.crc == c.crc &&
@@ -288,7 +277,7 @@ void link_enable_mid(Env& env) {
     CHECK(taken, "CTRL.EN in the %s: next frame not taken, STATUS 0x%08x, CODE_CNT %u, CRC_CNT %u", spot.name, st2,
           c2.code, c2.crc);
     const unsigned bad = env.check_registers(d, "after the next frame");
-    run_to(lead_next + kForwardedBy * cycle);
+    b.run_to(lead_next + kForwardedBy * cycle);
     const unsigned fwd_next = forwarded(down, down_from, seq_next);
     CHECK(fwd_next == 1, "CTRL.EN in the %s: next frame (seq %u) forwarded %u times", spot.name, seq_next, fwd_next);
     ok += rejected && fwd == 0 && taken && bad == 0 && fwd_next == 1;
@@ -319,7 +308,7 @@ void link_enable_mid(Env& env) {
     const Fragment frag = fragment_at(chips, spot.from);
     const double edge = static_cast<double>(frag.chip * kChipCycles);
     const double shift = (rise_before - 1 - d.wake_fs / cycle + edge - 2.5) * cycle;
-    run_to(lead_nominal - shift - 1500 * cycle);
+    b.run_to(lead_nominal - shift - 1500 * cycle);
     b.master->phase_fs = -shift;
     const int fi = generated(edit_index);
     b.master->phase_fs = 0;
@@ -331,10 +320,10 @@ void link_enable_mid(Env& env) {
     const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
     CHECK(*up.frames[static_cast<size_t>(fi)].chips == chips, "window in the %s: test error, frame chips differ from "
           "the prediction", spot.name);
-    run_to(static_cast<double>(lead) - 1500 * cycle);
+    b.run_to(static_cast<double>(lead) - 1500 * cycle);
     const Counts c0 = counts(env, d);
     env.write(d, reg::kEvent, 0x3FFFF);
-    run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+    b.run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
     const double into = rises.into(d, lead, lead - static_cast<int64_t>(1500 * cycle));
     const Counts c = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
@@ -368,7 +357,7 @@ void link_enable_mid(Env& env) {
     }
     const unsigned seq_next = up.frames[static_cast<size_t>(fn)].plan.frame.seq;
     const double lead_next = static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs);
-    run_to(lead_next + (kSyncCycles + 160) * cycle);
+    b.run_to(lead_next + (kSyncCycles + 160) * cycle);
     const Counts c2 = counts(env, d);
     const uint32_t ev2 = env.read(d, reg::kEvent);
     const uint32_t st2 = b.status();
@@ -376,7 +365,7 @@ void link_enable_mid(Env& env) {
                        c2.miss == c.miss;
     CHECK(taken, "window in the %s: next frame not accepted, events 0x%05x, STATUS 0x%08x", spot.name, ev2, st2);
     const unsigned bad = env.check_registers(d, "after the next frame in TRACK");
-    run_to(lead_next + kForwardedBy * cycle);
+    b.run_to(lead_next + kForwardedBy * cycle);
     const unsigned fwd_next = forwarded(down, down_from, seq_next);
     CHECK(fwd_next == 1, "window in the %s: next frame (seq %u) forwarded %u times", spot.name, seq_next, fwd_next);
     ok += rejected && missed && fwd == 0 && taken && bad == 0 && fwd_next == 1;
@@ -395,15 +384,15 @@ void link_enable_mid(Env& env) {
     if (fi < 0) return;
     const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
     const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
-    run_to(static_cast<double>(lead) + 400 * cycle);
+    b.run_to(static_cast<double>(lead) + 400 * cycle);
     env.write(d, reg::kCtrl, 0);
-    run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+    b.run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
     const Counts c = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
     CHECK(!(ev & kRxErrors) && c.code == c0.code && c.crc == c0.crc && c.tdcmiss == c0.tdcmiss,
           "CTRL.EN cleared inside a frame: events 0x%05x, CODE_CNT +%u, CRC_CNT +%u, TDCMISS_CNT +%u (section 4.3: "
           "abandoned without a report)", ev, c.code - c0.code, c.crc - c0.crc, c.tdcmiss - c0.tdcmiss);
-    run_to(static_cast<double>(lead) + kForwardedBy * cycle);
+    b.run_to(static_cast<double>(lead) + kForwardedBy * cycle);
     CHECK(forwarded(down, down_from, seq) == 0, "CTRL.EN cleared inside a frame: the frame (seq %u) was forwarded",
           seq);
     CHECK((b.status() & 7) == kOff, "state %u after CTRL.EN was cleared", b.status() & 7);
@@ -455,10 +444,6 @@ void link_long_runs(Env& env) {
   });
   b.start();
 
-  auto run_to = [&](double t_fs) {
-    env.run_until([&] { return static_cast<double>(env.now_fs()) >= t_fs; }, static_cast<int64_t>(50 * b.period_fs()));
-  };
-
   struct Case {
     const char* name;
     unsigned bit;    // bit of the violation
@@ -491,7 +476,7 @@ void link_long_runs(Env& env) {
     const unsigned index = frame_ahead(env, b, (run_cycles + 1000) * cycle, &lead_nominal);
 
     // Enable, then the run ends gap cycles before the master's frame
-    run_to(lead_nominal - (run_cycles + 300) * cycle);
+    b.run_to(lead_nominal - (run_cycles + 300) * cycle);
     b.enable();
     inject_chips(up, chips, static_cast<int64_t>(lead_nominal - run_cycles * cycle), cycle);
     env.run_until([&] { return find_frame(up, index) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
@@ -502,7 +487,7 @@ void link_long_runs(Env& env) {
     }
     const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
     const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
-    run_to(static_cast<double>(lead) + (kSyncCycles + 160) * cycle);
+    b.run_to(static_cast<double>(lead) + (kSyncCycles + 160) * cycle);
     const Counts k = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
     const uint32_t st = b.status();
@@ -516,7 +501,7 @@ void link_long_runs(Env& env) {
     // The model takes every frame the line carries, so a frame the receiver
     // ignores is left out of the comparison
     const unsigned bad = c.taken ? env.check_registers(d, "after the run") : 0;
-    run_to(static_cast<double>(lead) + kForwardedBy * cycle);
+    b.run_to(static_cast<double>(lead) + kForwardedBy * cycle);
     const unsigned fwd = forwarded(down, down_from, seq);
     const unsigned fwd_all = forwarded_all(down, down_from);
     const unsigned want = c.taken ? 1 : 0;
@@ -557,11 +542,11 @@ void link_long_runs(Env& env) {
     const int64_t line_low = up.frames[static_cast<size_t>(fi)].end_fs;
     const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
     const char* name = names[mode];
-    run_to(static_cast<double>(lead) - 1500 * cycle);
+    b.run_to(static_cast<double>(lead) - 1500 * cycle);
     const Counts c0 = counts(env, d);
     env.write(d, reg::kEvent, 0x3FFFF);
     falls.clear();
-    run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+    b.run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
     const Counts k = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
     const uint32_t st = b.status();
@@ -594,7 +579,7 @@ void link_long_runs(Env& env) {
       report.fail("%s: next frame not found", name);
       return;
     }
-    run_to(static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs) + (kSyncCycles + 160) * cycle);
+    b.run_to(static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs) + (kSyncCycles + 160) * cycle);
     const uint32_t ev2 = env.read(d, reg::kEvent);
     const uint32_t st2 = b.status();
     const bool taken = (ev2 & (1u << kEvCap)) && !(ev2 & kRxErrors) && (st2 & 7) == kTrack;
@@ -822,12 +807,7 @@ void link_cal_hold(Env& env) {
   b.hook([&](unsigned j, FramePlan& p) {
     if (static_cast<int64_t>(j) == flagged) p.frame.cal_follows = true;
   });
-  env.lines.push_back(std::make_unique<Line>());
-  Line& answers = *env.lines.back();
-  env.ports.push_back(std::make_unique<TxPort>());
-  TxPort& port = *env.ports.back();
-  port.line = &answers;
-  d.up_tx_port = &port;
+  Line& answers = attach_tx(env, d.up_tx_port);
   std::vector<int64_t> falls;
   d.per_cycle.push_back([&falls, prev = false](Dut& x) mutable {
     if (!x.rx_en && prev) falls.push_back(x.coarse() + 1);
@@ -952,12 +932,7 @@ void link_partial_req(Env& env) {
   const unsigned fw = d.fine_w;
   const double cycle = d.cycle_fs();
   Line& up = b.link->line;
-  env.lines.push_back(std::make_unique<Line>());
-  Line& answers = *env.lines.back();
-  env.ports.push_back(std::make_unique<TxPort>());
-  TxPort& port = *env.ports.back();
-  port.line = &answers;
-  d.up_tx_port = &port;
+  Line& answers = attach_tx(env, d.up_tx_port);
   int64_t edit_index = -1;
   bool embedded = false;
   b.hook([&](unsigned j, FramePlan& p) {
@@ -972,9 +947,6 @@ void link_partial_req(Env& env) {
   CHECK(b.wait_lock(300) > 0, "no lock");
   b.run_frames(4);
 
-  auto run_to = [&](double t_fs) {
-    env.run_until([&] { return static_cast<double>(env.now_fs()) >= t_fs; }, static_cast<int64_t>(50 * b.period_fs()));
-  };
   const uint32_t guard = env.read(d, reg::kGuard);
   const uint32_t win = env.read(d, reg::kWin);
   const double rise_before = static_cast<double>(guard) + std::ceil(static_cast<double>(win) / (1u << fw));
@@ -982,7 +954,7 @@ void link_partial_req(Env& env) {
   double lead_nominal = 0;
   const unsigned index = frame_ahead(env, b, shift + 2000 * cycle, &lead_nominal);
   edit_index = index;
-  run_to(lead_nominal - shift - 1500 * cycle);
+  b.run_to(lead_nominal - shift - 1500 * cycle);
   b.master->phase_fs = -shift;
   env.run_until([&] { return find_frame(up, index) >= 0; }, static_cast<int64_t>(4 * s.m * b.period_fs()));
   b.master->phase_fs = 0;
@@ -1001,11 +973,11 @@ void link_partial_req(Env& env) {
     CHECK(q.cls == kRxOk && q.frame.type == kCalReq, "test error: bits 38 to 69 are no CRC-valid CAL_REQ");
   }
 
-  run_to(static_cast<double>(lead) - 1500 * cycle);
+  b.run_to(static_cast<double>(lead) - 1500 * cycle);
   const Counts c0 = counts(env, d);
   env.write(d, reg::kEvent, 0x3FFFF);
   const size_t answered_from = answers.frames.size();
-  run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
+  b.run_to(static_cast<double>(lead) + (kSyncCycles + 300) * cycle);
   const double into = rises.into(d, lead, lead - static_cast<int64_t>(1500 * cycle));
   report.figure("partial_req_into", into, "cycles into the frame");
   CHECK(into > 12 * 37 + 6 && into < 12 * 38, "line delivered %.1f cycles into the frame, outside the low chip of bit "
@@ -1055,7 +1027,7 @@ void link_partial_req(Env& env) {
     report.fail("next frame not generated");
     return;
   }
-  run_to(static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs) + (kSyncCycles + 160) * cycle);
+  b.run_to(static_cast<double>(up.frames[static_cast<size_t>(fn)].lead_fs) + (kSyncCycles + 160) * cycle);
   const uint32_t ev2 = env.read(d, reg::kEvent);
   const uint32_t st2 = b.status();
   CHECK((ev2 & (1u << kEvCap)) && !(ev2 & kRxErrors) && (st2 & 7) == kTrack,
@@ -1083,17 +1055,8 @@ void link_min_gap(Env& env) {
   const double cycle = d.cycle_fs();
   Line& down = attach_down(env, d);
   Line& up = b.link->line;
-  env.lines.push_back(std::make_unique<Line>());
-  Line& answers = *env.lines.back();
-  env.ports.push_back(std::make_unique<TxPort>());
-  TxPort& port = *env.ports.back();
-  port.line = &answers;
-  d.up_tx_port = &port;
+  Line& answers = attach_tx(env, d.up_tx_port);
   b.start();
-
-  auto run_to = [&](double t_fs) {
-    env.run_until([&] { return static_cast<double>(env.now_fs()) >= t_fs; }, static_cast<int64_t>(50 * b.period_fs()));
-  };
 
   struct Case {
     const char* name;
@@ -1114,7 +1077,7 @@ void link_min_gap(Env& env) {
     const double before = static_cast<double>(chips.size() * kChipCycles + c.gap);
     double lead_nominal = 0;
     const unsigned index = frame_ahead(env, b, (before + 1000) * cycle, &lead_nominal);
-    run_to(lead_nominal - (before + 300) * cycle);
+    b.run_to(lead_nominal - (before + 300) * cycle);
     b.enable();
     const size_t id = inject_chips(up, chips, static_cast<int64_t>(lead_nominal - before * cycle), cycle);
     up.frames[id].plan.frame = q;
@@ -1126,7 +1089,7 @@ void link_min_gap(Env& env) {
     }
     const int64_t lead = up.frames[static_cast<size_t>(fi)].lead_fs;
     const unsigned seq = up.frames[static_cast<size_t>(fi)].plan.frame.seq;
-    run_to(static_cast<double>(lead) + (kSyncCycles + 160) * cycle);
+    b.run_to(static_cast<double>(lead) + (kSyncCycles + 160) * cycle);
     const Counts k = counts(env, d);
     const uint32_t ev = env.read(d, reg::kEvent);
     const uint32_t st = b.status();
@@ -1143,7 +1106,7 @@ void link_min_gap(Env& env) {
     }
 
     // The request is answered 22 cycles after its report
-    run_to(static_cast<double>(lead) + kForwardedBy * cycle);
+    b.run_to(static_cast<double>(lead) + kForwardedBy * cycle);
     unsigned responses = 0;
     int64_t launch = -1;
     for (size_t a = answered_from; a < answers.frames.size(); ++a) {
