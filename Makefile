@@ -90,7 +90,7 @@ sys: $(BUILD)/sys/Vsys
 sys-run:
 	@for r in $(SYS_RUNS); do \
 	  echo "sys $${r%:*} seed $${r##*:}"; \
-	  $(BUILD)/sys/Vsys --test $${r%:*} --seed $${r##*:} || exit 1; \
+	  $(BUILD)/sys/Vsys --test $${r%:*} --seed $${r##*:} || exit $$?; \
 	done
 
 $(BUILD)/sys/Vsys: FORCE

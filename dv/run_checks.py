@@ -9,13 +9,16 @@ per check, the time of each group and a closing count.
 
 A check that cannot run (missing tool, build error, time-out, undecided
 proof) fails. A check named in dv/known_issues.txt is reported as a known
-issue and does not count as a failure, whatever its outcome.
+issue and does not count as a failure only when it fails by the test's own
+verdict and every failure line of its log is one that the list expects. Any
+other failure of a listed check counts as usual.
 """
 
 import argparse
 import concurrent.futures as futures
 import importlib.util
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -43,15 +46,70 @@ FORMAL_TIMEOUT = 1500
 
 
 def known_issues():
+    """Listed checks, each with its expected failure lines and its reason,
+    and the lines that do not parse."""
     path = ROOT / "dv" / "known_issues.txt"
-    names = {}
+    names, bad = {}, []
     if path.exists():
-        for line in path.read_text().splitlines():
+        for number, line in enumerate(path.read_text().splitlines(), 1):
             line = line.split("#", 1)[0].strip()
-            if line:
-                name, _, reason = line.partition(" ")
-                names[name] = reason.strip()
-    return names
+            if not line:
+                continue
+            name, _, rest = line.partition(" ")
+            expect = re.findall(r'"([^"]*)"', rest)
+            reason = rest[rest.rfind('"') + 1:].strip()
+            if not expect or not reason:
+                bad.append("dv/known_issues.txt line %d" % number)
+                continue
+            names[name] = ([expectation(text) for text in expect], reason)
+    return names, bad
+
+
+def expectation(text):
+    """Pattern of one expected failure line. The text is literal except for
+    {any}, any text, and {max X}, a number not above X."""
+    parts, limits = [], []
+    for piece in re.split(r"(\{any\}|\{max [0-9.]+\})", text):
+        if piece == "{any}":
+            parts.append(".*?")
+        elif piece.startswith("{max "):
+            parts.append(r"(-?[0-9][0-9,]*(?:\.[0-9]+)?)")
+            limits.append(float(piece[5:-1]))
+        else:
+            parts.append(re.escape(piece))
+    return re.compile("".join(parts) + "$"), limits
+
+
+def expected_line(line, patterns):
+    for pattern, limits in patterns:
+        match = pattern.match(line)
+        if match and all(float(value.replace(",", "")) <= limit
+                         for value, limit in zip(match.groups(), limits)):
+            return True
+    return False
+
+
+def unexpected_failure(log, patterns):
+    """Why a failed run of a listed check is not the listed failure, or None
+    when the test ended by its own verdict and every failure line of its log
+    is expected."""
+    text = log.read_text(errors="replace") if log.exists() else ""
+    lines = text.splitlines()
+    verdict = [i for i, line in enumerate(lines)
+               if re.match(r"FAIL \S+: [0-9]+ errors$", line)]
+    if len(verdict) != 1:
+        return "no verdict of the test (crash, time-out or build error)"
+    if not re.search(r"\] Error 1$", text, re.M):
+        return "exit code other than that of a failed test"
+    errors = int(lines[verdict[0]].split()[-2])
+    failures = [line[5:] for i, line in enumerate(lines)
+                if line.startswith("FAIL ") and i != verdict[0]]
+    if len(failures) != errors:
+        return "%d errors counted, %d shown" % (errors, len(failures))
+    for line in failures:
+        if not expected_line(line, patterns):
+            return "unexpected failure: " + line
+    return None
 
 
 def sys_line(line):
@@ -317,6 +375,12 @@ def main():
                 checks.append((proof, lambda mid=mid, n=n, f=f, proof=proof:
                                prove(mid, n, f, build, logs / (proof + ".log"))))
 
+    # A line of the known issues that does not parse fails a check of its own
+    known, bad_known = known_issues()
+    for line in bad_known:
+        checks.append(("known-issues", lambda line=line:
+                       unparsed(line, logs / "known-issues.log")))
+
     if args.only:
         checks = [c for c in checks if args.only in c[0]]
 
@@ -334,7 +398,6 @@ def main():
             print("%6.0f s  %s" % (expected_time(name, recorded), name))
         return 0
 
-    known = known_issues()
     passed = failed = 0
     start = time.time()
     took = {}
@@ -370,9 +433,19 @@ def main():
             name = jobs[fut]
             code = fut.result()
             if name in known:
-                state = "PASS" if code == 0 else "FAIL"
-                print("KNOWN %s %s (known issue: %s)" % (state, name, known[name]))
-                passed += code == 0
+                patterns, reason = known[name]
+                if code == 0:
+                    passed += 1
+                    print("KNOWN PASS %s (known issue: %s)" % (name, reason))
+                    continue
+                why = unexpected_failure(logs / (name + ".log"), patterns)
+                if why is None:
+                    print("KNOWN FAIL %s (known issue: %s)" % (name, reason))
+                    continue
+                failed += 1
+                print("FAIL %s (listed, but %s; log %s)"
+                      % (name, why, os.path.relpath(logs / (name + ".log"), ROOT)))
+                sys.stdout.flush()
                 continue
             if code == 0:
                 passed += 1

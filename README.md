@@ -128,7 +128,9 @@ local phase active and one duty beat per phase per period.
 ## Known issues
 
 Each line gives the issue and its reason. Checks that fail for a listed reason
-are named in `dv/known_issues.txt` and do not fail CI. Release 1.0 is not
+are named in `dv/known_issues.txt` with the failure lines they are expected to
+print, and do not fail CI when they fail with those lines alone. Any other
+failure of a listed check fails CI. Release 1.0 is not
 marked, and VERSION reads 0.9, because soak runs outside CI still disagree
 with the reference model in cases whose cause is not followed to the end, so
 the absence of data corruption cannot be claimed yet.
