@@ -257,12 +257,19 @@ TDC report or a CRC mismatch is reported like a complete frame.
    ========================================================  ===============================
    decoded to its last bit B − 1                             m(B − 1) + 6 (n + 12·B)
    no mid-bit transition in bit b, or truncated in bit b     m(b − 1) + 17 (n + 12·b + 11)
-   malformed field whose last bit is b                       m(b) + 3 (n + 12·b + 9)
+   malformed, b as given below                               m(b) + 3 (n + 12·b + 9)
    second chip of bit b equal to its first                   m(b) + 6 (n + 12·b + 12)
    partial frame after the enable rose                       t + 4, t the cycle of the first
                                                              rising transition with the
                                                              enable high in cycle t + 2
    ========================================================  ===============================
+
+For a malformed frame, b is the first preamble bit that differs from 1011, or
+the last bit of the type, of the active count or, in a valid command, of the
+new N (bit 29).
+
+A mid-bit transition counts when the sampler takes it by cycle m(b − 1) + 14,
+and a later one is a code violation.
 
 A frame of B bits decoded to its end is therefore reported in cycle
 n + 12·B + k, where k is the number of whole cycles by which m(B − 1) differs
@@ -281,8 +288,9 @@ edge only once the line has been low for 16 cycles. It does not respond to a ris
 transition that comes while its enable is low. The line counts as idle once
 it has been low for 16 cycles at the receiver's input, counted also while the
 enable is low. When the enable rises while the line is not idle, a rising
-transition that comes before the line is idle again opens a partial frame,
-which is rejected as a code violation. A frame in progress when the enable
+transition that comes before the line is idle again opens a partial frame.
+A partial frame is rejected as a code violation, or as a TDC miss when its
+first rising transition has no TDC report. A frame in progress when the enable
 falls is abandoned without a report.
 
 The front end needs a wake-up time after its enable rises, which GUARD
