@@ -373,6 +373,9 @@ report R. The move from ACQUIRE to TRACK waits for the servo result and the
 lock count of the locking update, and TRACK reads from cycle D + 23 of that
 update's decision, with LOCKED set in the same cycle.
 
+A write in cycle a that sets CTRL.EN moves OFF to ACQUIRE, read in STATUS from
+cycle a + 2.
+
 5.2 Window
 ----------
 
@@ -381,8 +384,9 @@ boundary s has one window. Its prediction is pred = Zf(s) + A, where Zf(s) is
 the fine time of boundary s on the reference carrier and A is the arrival
 offset learned from the last accepted frame (A = ts − Zf of that frame's
 boundary). The window is the inclusive interval [pred − W_eff, pred + W_eff].
-W_eff is WIN.W after an accepted frame and grows by WIN_GROW.W after every
-window without update, saturating at 2^20 − 1.
+W_eff is WIN.W after a step and after an accepted frame, and grows by
+WIN_GROW.W after every miss, saturating at 2^20 − 1. After an accepted frame
+without CORR_VALID in TRACK or HOLDOVER, W_eff is WIN.W + WIN_GROW.W.
 
 The window unit processes the windows of successive boundaries one at a time,
 in sequence order. When a window is started, the expected sequence s and Zf(s)
@@ -399,6 +403,14 @@ CAL_FOLLOWS set, until the CAL_REQ that follows has been reported or
 CAL_HOLD_CYCLES = 1024 cycles have passed. In ACQUIRE, LOS and while a
 calibration response is being sent the enable stays high.
 
+On entry to ACQUIRE the enable rises in the cycle in which STATUS first reads
+ACQUIRE, and on entry to LOS in the cycle after the one in which STATUS first
+reads LOS.
+
+A frame whose leading edge was taken while the enable was high keeps the
+enable high until the frame has been reported, whatever held it high, as long
+as CTRL.EN stays set.
+
 A frame is accepted when it is a CRC-valid SYNC frame whose timestamp lies in
 the window, boundaries included. Acceptance is decided from the timestamp
 alone when the frame is reported. Any other SYNC frame reported while the
@@ -408,6 +420,9 @@ cycle in which its enable rises, GUARD cycles before the cycle that holds
 pred − W_eff, also in ACQUIRE, where the enable itself stays high. A
 CRC-valid SYNC frame reported after the window is started but before it opens
 is ignored and raises no WIN_REJ.
+
+A CRC-valid SYNC frame reported while no window runs is ignored and raises no
+WIN_REJ.
 
 The hold of a window waits only for a frame whose leading edge the receiver
 takes while the window is open. The receiver takes a leading edge in cycle
@@ -483,9 +498,11 @@ the phase by D. Two frames halve the error that timestamp noise leaves in I.
 If either window misses instead, the block waits for a step again, and the
 next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED is set by this
 frequency step, and calibration of the hop below starts with it (section
-12.3). The frame accepted in the first window after a frequency step takes a
-re-step, which removes the drift that the old period word still adds before
-the new one applies, d·D/(2M) in the model of section 6.2. When that window
+12.3). FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section
+7.2), and the first calibration run starts in that cycle. The frame accepted in
+the first window after a frequency step takes a re-step, which removes the
+drift that the old period word still adds before the new one applies, d·D/(2M)
+in the model of section 6.2. When that window
 misses, the re-step is dropped and the next accepted frame follows the rules
 below.
 
@@ -497,10 +514,11 @@ the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step has no loop
 update and moves the carrier by e_full − e_last only, where e_last is the
 e_full of the last loop update (0 when a phase step came after it), so the
 loop keeps its own phase error and the frequency error that this error
-carries. A frame that meets the threshold right after a re-step on the
-threshold takes a frequency step instead, because an error that returns in the
-next frame is a frequency error and not a jump of the correction. Its D is the
-drift of one frame, so it removes half of that frequency error. The threshold
+carries. A frequency step leaves e_last unchanged. A frame that meets the
+threshold right after a re-step on the threshold takes a frequency step
+instead, because an error that returns in the next frame is a frequency error
+and not a jump of the correction. Its D is the drift of one frame, so it
+removes half of that frequency error. The threshold
 rule takes out a correction that changes by a hop delay while CORR_VALID stays
 clear, which happens when the hop above an upstream module completes its
 calibration before the hops below it. A small change of the correction stays
@@ -523,6 +541,11 @@ The frequency step leaves y within about 18 ppm RMS at the end of a four-hop
 chain at M = 16 (two timestamps of 400 ps RMS over two frames), which is
 accurate enough for the turnaround of a hop calibration (section 12.4).
 
+After a write in cycle a that clears CTRL.EN, FREQ_SETTLED reads 0 from cycle
+a + 2, and INTEG and FREQ_EST read 0 from cycle a + 3. A frame forwarded or a
+response sent after the write carries the y and SETTLED that these registers
+hold in the cycle in which they are taken (sections 12.1 and 12.5).
+
 5.4 Sequence tracking
 ---------------------
 
@@ -532,8 +555,11 @@ SEQJUMP_CNT, a pending phase-count command is dropped with CMD_DROP, and the
 local sequence counter takes the received sequence plus the number of local
 frame boundaries passed since the latched boundary. The expected sequences of
 windows already queued move by the same amount. The same rule sets the
-counter when a step is taken. Sequence jumps are not counted before the
-first step, and after it they drop a pending command in every state.
+counter when a step is taken, and STATUS.SEQ then reads the new value from
+cycle S + 3 of the step (section 7.2). An acquire update that the servo turns
+into a re-step or a frequency step (section 5.3) sets the counter as an update
+does, from cycle D + 2 of its decision. Sequence jumps are not counted before
+the first step, and after it they drop a pending command in every state.
 
 6 Servo
 =======
