@@ -611,8 +611,8 @@ where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so grows by e/(2M)
 within one part in 2^17, and P becomes P_NOM + I. R(M) lies in
 2^17 .. 2^18 − 1 and is a constant table over M. A phase step and a re-step run
 steps 1 to 3 only. No step loads the capture registers. A window without
-update in TRACK or HOLDOVER, and every window in LOS, sets P = P_NOM + I and
-leaves I and y unchanged, and so does a miss in ACQUIRE after the step. The
+update in TRACK or HOLDOVER sets P = P_NOM + I and leaves I and y unchanged,
+and so does a miss in ACQUIRE after the step. The
 phase error e_full is published in PHASE_ERR at every update and at every
 step.
 
@@ -725,11 +725,13 @@ re-step and a frequency step (section 5.3). A phase step and a re-step leave
 I, P and y unchanged. The frequency step also stages the I, P and y of section
 6.1, which the time base takes at its next reference commit point as any other
 update.
-A negative step can leave the next valley in the past. The time base then
-advances period by period, at most one period every two cycles, until the next
-valley lies in the future, and these periods produce no gate edges. They are
-reported like other periods, so a boundary passed in the catch-up gets its
-window, because its frame is still to come. This happens when a frame is
+A negative step can leave the commit point of the next valley in the past. The
+time base then passes one period per reference record (section 7.2), starting
+with the record in S + 4 (S + 13 when the committed period is sent again),
+until the commit point of the next valley lies in the future, and these
+periods produce no gate edges. They are reported like other periods, so a
+boundary passed in the catch-up gets its window, because its frame is still to
+come. This happens when a frame is
 reported after the next local boundary at the end of a long chain. The
 arrival offset A becomes c_f, or c_f + e_last after a re-step or a frequency
 step, which is the old A minus the step. A phase step taken from step mode is
@@ -739,6 +741,17 @@ cycle R + 11 on. Windows are started after the step, from times that include
 it. A boundary that passed between the report and
 the step gets its window with its moved time, so its prediction is unchanged
 in absolute time as well.
+
+STATUS.SEQ and PERIOD_IDX show a period passed in the catch-up from 5 cycles
+before its record, which can be before the cycle that holds its valley. After
+any step, the committed period sent again in S + 13 shows from that cycle or
+from the cycle that holds its valley, whichever is later.
+
+For a re-step and a frequency step, a read of PHASE_ERR returns the frame's
+e_full from cycle S on, and a read of ARRIVAL the new A from cycle S + 2 on
+(section 7.2). Until then ARRIVAL keeps the A of the frame before, except
+after an acquire update that the servo turns into a step (section 5.3), for
+which it reads the frame's ts − Zf from cycle D + 1 as after any update.
 
 7 Time base and carriers
 ========================
@@ -752,8 +765,10 @@ slice. The valley occurs at the fine time of the integer part of Z(k). Every M
 valleys is a frame boundary (M = FRAME.M, 0 meaning 256), which advances the
 8-bit local sequence counter, so sequences, commands and windows keep running
 in holdover. The period index counts 0 .. M − 1 and is 0 in the period that
-starts at a boundary. After reset the reference carrier runs at P_NOM from
-Z(0) = 0 with sequence 0. Clearing CTRL.EN does not restart it. In OFF it
+starts at a boundary. STATUS.SEQ and PERIOD_IDX show a period from the cycle
+that holds its valley, except after a step (section 6.3). After reset the
+reference carrier runs at P_NOM from Z(0) = 0 with sequence 0.
+Clearing CTRL.EN does not restart it. In OFF it
 runs on from the Z it has, fraction included, and every period takes P_NOM
 (section 6.1), so the fraction of Z changes only by the fraction of P_NOM.
 
