@@ -947,6 +947,11 @@ re-spread that have not started yet start with the new ones. Every module
 computes D from N_old and N_new alone, so the starts agree across the chain.
 A change from 8 to 3 has no added phases and completes within 27 periods.
 
+D_rest counts only while phases added by the earlier change (its global
+indices N_old to N_new − 1 that are below the new N) are still to start,
+wherever they are in the chain. Phases whose start period is the new k_a count
+as still to start and start with the new ones.
+
 A backward offset step shortens a period by up to T/64. At duties whose off
 time is under T/64 plus the dead time plus the minimum pulse, the clamp of
 section 10.2 merges the pulse with the next one instead of truncating it.
