@@ -1093,9 +1093,13 @@ launch time has a fine part of 0. M periods must exceed the chain latency
 (about one frame length per hop) plus the window.
 
 A SYNC frame reported in cycle r is launched at the edge that starts cycle
-r + 23, whatever calibration is in progress. ``dn_tx_o`` is always idle by
-then, because a calibration request is launched only while the upstream
-receiver has no frame in progress (section 12.3). A request and its minimum
+r + 23, whatever calibration is in progress. When the previous forwarded frame
+or its gap still occupies ``dn_tx_o`` in cycle r, it is launched 45 cycles
+after the last chip of that frame instead, and the residence includes the
+wait. Only SYNC frames far closer than section 16 allows meet this, with 24 to
+44 cycles of idle line between them. A calibration request never delays the
+launch, because a request is launched only while the upstream receiver has no
+frame in progress (section 12.3). A request and its minimum
 gap take 408 cycles, and a SYNC frame is reported at least 920 cycles after
 its leading edge was taken, so the request has left the line before the frame
 is reported. The residence of a forwarded frame is therefore its report
@@ -1159,7 +1163,7 @@ neighbour.
 12.3 Calibration runs
 ---------------------
 
-The first run starts in the cycle after the first frequency step after reset
+The first run starts in cycle S + 2 of the first frequency step after reset
 (section 5.3), unless a run is already in progress. Its first exchange
 follows the next forwarded SYNC frame, and exchanges answered before the
 responder's FREQ_SETTLED are repeated as unsettled, so every hop of a chain
@@ -1173,7 +1177,8 @@ its end.
 
 The first request of a run and every repeated request wait for the next
 forwarded SYNC frame, without a time limit, and follow it with CAL_FOLLOWS
-set in that frame. After a good response the next request is ready at once.
+set in that frame. After a good response reported in cycle R the next request
+is ready in cycle R + 4.
 Every SYNC frame forwarded while a run is in progress, in the cycle before
 its launch, carries CAL_FOLLOWS, so the downstream receiver stays on after it
 (section 5.2) whether a request waits or an exchange is in flight. A request
@@ -1260,6 +1265,9 @@ start and answer with SETTLED clear, which uses no retry.
 A run that waits for a forwarded SYNC frame stays in progress while the
 module is in OFF, with ``dn_rx_en_o`` low, and goes on when frames are
 forwarded again.
+
+A request that is ready when the module enters OFF is launched, and its
+exchange runs in OFF.
 
 12.4 Hop delay arithmetic
 -------------------------
