@@ -1394,7 +1394,12 @@ given as expressions.
    0x004   CTRL          RW      [0] EN, [1] GATE_EN. Reset 0
    0x008   STATUS        RO      [2:0] STATE (0 OFF, 1 ACQUIRE, 2 TRACK, 3 HOLDOVER, 4 LOS),
                                  [3] LOCKED, [4] STEPPED, [5] FREQ_SETTLED, [6] CAL_DONE,
-                                 [7] CAL_BUSY, [13:8] N, [23:16] SEQ, [31:24] PERIOD_IDX
+                                 [7] CAL_BUSY, [13:8] N, [23:16] SEQ, [31:24] PERIOD_IDX.
+                                 STEPPED is set from cycle S + 2 of every step (section
+                                 7.2) and cleared in OFF and when a window before the
+                                 frequency step misses (section 5.3). It stays set in LOS
+                                 and reads 0 from cycle R + 3 of the phase step that
+                                 leaves LOS until that step sets it
    0x00C   CMD_STATUS    RO      [0] PENDING, [13:8] N_NEW, [23:16] APPLY_SEQ
    0x010   P_NOM_FRAC    RW      [23:0] fraction of P_NOM. Reset 0
    0x014   P_NOM_INT     RW      [PERIOD_INT_W−1:0] integer part of P_NOM. Reset 480·2^FINE_W.
@@ -1413,7 +1418,8 @@ given as expressions.
    0x040   I_MAX         RW      [30:0] integrator clamp in P units. Reset 0x2000_0000
    0x044   RECIP         RW      [17:0] MANT, [29:24] SHIFT. Reset 139810, 8 + FINE_W
    0x048   PHASE_CFG     RW      [4:0] BASE, [15:8] MODE (bit i: 1 sawtooth, 0 triangle).
-                                 Reset 0
+                                 Reset 0. Bits of MODE for phases NPH and above read as
+                                 written and have no effect
    0x04C   DEADTIME      RW      [15:0] DT_H, [31:16] DT_L, in fine steps. Reset 16·2^FINE_W
                                  each
    0x050   MIN_PULSE     RW      [15:0] in fine steps. Reset 4·2^FINE_W
@@ -1462,28 +1468,47 @@ so it follows a change by one cycle.
 
 .. table:: Events
 
-   ===  ==========  =================================================================
-   Bit  Name        Set when
-   ===  ==========  =================================================================
-   0    LOCK        ACQUIRE moves to TRACK
-   1    HOLDOVER    HOLDOVER is entered
-   2    LOS         LOS is entered
-   3    SEQ_JUMP    a sequence jump is accepted
-   4    CMD_APPLY   a phase-count change applies
-   5    CMD_LATE    a command or active-count mismatch applies late
-   6    CMD_DROP    a pending command is dropped on a sequence jump
-   7    AXIS_ERR    a duty beat with phase index NPH or more is dropped
-   8    FAULT       a fault latch is set
-   9    CRC_ERR     a frame fails its CRC
-   10   CODE_ERR    a frame has a code violation, is truncated or is malformed
-   11   WIN_REJ     a CRC-valid SYNC frame falls outside its window
-   12   TDC_MISS    a leading edge has no TDC report
-   13   CAP         the capture registers were loaded
-   14   CAL_DONE    a hop calibration run completes
-   15   CAL_FAIL    a hop calibration run fails
-   16   ILOCK       the gate interlock drops an edge
-   17   MISS        a window ends without an accepted frame
-   ===  ==========  =================================================================
+   ===  ==========  ============================================  ================================
+   Bit  Name        Set when                                      Reads set from
+   ===  ==========  ============================================  ================================
+   0    LOCK        ACQUIRE moves to TRACK                        D + 24 of the locking update
+   1    HOLDOVER    HOLDOVER is entered                           D + 2
+   2    LOS         LOS is entered                                D + 2
+   3    SEQ_JUMP    a sequence jump is accepted                   D + 2
+   4    CMD_APPLY   a phase-count change applies                  B + 3
+   5    CMD_LATE    a command or active-count mismatch applies    B + 3
+                    late
+   6    CMD_DROP    a pending command is dropped on a sequence    the cycle after CMD_STATUS
+                    jump                                          shows the frame's command
+                                                                  (section 8.1)
+   7    AXIS_ERR    a duty beat with phase index NPH or more is   the cycle after the beat
+                    dropped
+   8    FAULT       a fault latch is set                          n + 3 or n + 4, n the cycle
+                                                                  in which ``fault_i`` rises
+   9    CRC_ERR     a frame fails its CRC                         R + 2
+   10   CODE_ERR    a frame has a code violation, is truncated    R + 2
+                    or is malformed
+   11   WIN_REJ     a CRC-valid SYNC frame falls outside its      R + 3
+                    window
+   12   TDC_MISS    a leading edge has no TDC report              R + 2
+   13   CAP         the capture registers were loaded             the cycle after the load
+                                                                  (section 13.4)
+   14   CAL_DONE    a hop calibration run completes               the cycle after the run
+                                                                  raises it (section 12.3)
+   15   CAL_FAIL    a hop calibration run fails                   the cycle after the run
+                                                                  raises it (section 12.3)
+   16   ILOCK       the gate interlock drops an edge              the cycle in which the edge
+                                                                  would have been driven
+                                                                  (section 3.2)
+   17   MISS        a window ends without an accepted frame       D + 2
+   ===  ==========  ============================================  ================================
+
+The last column gives the first cycle in which EVENT reads the bit set. R is
+the cycle in which the frame is reported (section 4.3), D the cycle of the
+window's decision (section 6.1) and B the first cycle in which STATUS.SEQ
+reads the sequence of the boundary. A W1C of the bit or a write of the
+event's counter in the cycle before meets the event as section 15 lists. The
+counter of an event reads its new value from the same cycle as the bit.
 
 13.4 Counters and capture
 -------------------------
@@ -1494,8 +1519,10 @@ the counter reads 1 afterwards.
 
 The capture registers CAP_TS, CAP_SEQ and CAP_ERR are loaded together, in one
 cycle, from the servo update of an accepted frame while EVENT.CAP is clear,
-and loading sets EVENT.CAP. Software reads the three and then writes 1 to
-EVENT.CAP to arm the next capture.
+and loading sets EVENT.CAP. The load takes place at the end of cycle D + 18 of
+an update in TRACK or HOLDOVER and of cycle D + 19 of an update in ACQUIRE,
+where D is the window's decision (section 6.1). Software reads the three and
+then writes 1 to EVENT.CAP to arm the next capture.
 
 14 Reset
 ========
@@ -1584,8 +1611,11 @@ resource is listed below.
    while a phase is forced off            fault, LOS, OFF or a cleared GATE_EN leaves
                                           the staged duties unchanged
    clearing CTRL.EN during a servo        the update is abandoned and the state goes
-   update                                 to OFF. An abandoned frequency step is not
-                                          taken and starts no calibration run
+   update                                 to OFF. A frequency step is abandoned when
+                                          the state reads OFF before its step cycle
+                                          S. When OFF begins in S, S + 1 or S + 2,
+                                          the carrier still moves by the step, and
+                                          no calibration run starts
    write of a gain, I_MAX, P_NOM or       the update in progress may use the old or
    RECIP during a servo update            the new value of each field; the next
                                           update uses the new values
