@@ -257,12 +257,19 @@ TDC report or a CRC mismatch is reported like a complete frame.
    ========================================================  ===============================
    decoded to its last bit B − 1                             m(B − 1) + 6 (n + 12·B)
    no mid-bit transition in bit b, or truncated in bit b     m(b − 1) + 17 (n + 12·b + 11)
-   malformed field whose last bit is b                       m(b) + 3 (n + 12·b + 9)
+   malformed, b as given below                               m(b) + 3 (n + 12·b + 9)
    second chip of bit b equal to its first                   m(b) + 6 (n + 12·b + 12)
    partial frame after the enable rose                       t + 4, t the cycle of the first
                                                              rising transition with the
                                                              enable high in cycle t + 2
    ========================================================  ===============================
+
+For a malformed frame, b is the first preamble bit that differs from 1011, or
+the last bit of the type, of the active count or, in a valid command, of the
+new N (bit 29).
+
+A mid-bit transition counts when the sampler takes it by cycle m(b − 1) + 14,
+and a later one is a code violation.
 
 A frame of B bits decoded to its end is therefore reported in cycle
 n + 12·B + k, where k is the number of whole cycles by which m(B − 1) differs
@@ -281,8 +288,9 @@ edge only once the line has been low for 16 cycles. It does not respond to a ris
 transition that comes while its enable is low. The line counts as idle once
 it has been low for 16 cycles at the receiver's input, counted also while the
 enable is low. When the enable rises while the line is not idle, a rising
-transition that comes before the line is idle again opens a partial frame,
-which is rejected as a code violation. A frame in progress when the enable
+transition that comes before the line is idle again opens a partial frame.
+A partial frame is rejected as a code violation, or as a TDC miss when its
+first rising transition has no TDC report. A frame in progress when the enable
 falls is abandoned without a report.
 
 The front end needs a wake-up time after its enable rises, which GUARD
@@ -365,6 +373,9 @@ report R. The move from ACQUIRE to TRACK waits for the servo result and the
 lock count of the locking update, and TRACK reads from cycle D + 23 of that
 update's decision, with LOCKED set in the same cycle.
 
+A write in cycle a that sets CTRL.EN moves OFF to ACQUIRE, read in STATUS from
+cycle a + 2.
+
 5.2 Window
 ----------
 
@@ -373,8 +384,9 @@ boundary s has one window. Its prediction is pred = Zf(s) + A, where Zf(s) is
 the fine time of boundary s on the reference carrier and A is the arrival
 offset learned from the last accepted frame (A = ts − Zf of that frame's
 boundary). The window is the inclusive interval [pred − W_eff, pred + W_eff].
-W_eff is WIN.W after an accepted frame and grows by WIN_GROW.W after every
-window without update, saturating at 2^20 − 1.
+W_eff is WIN.W after a step and after an accepted frame, and grows by
+WIN_GROW.W after every miss, saturating at 2^20 − 1. After an accepted frame
+without CORR_VALID in TRACK or HOLDOVER, W_eff is WIN.W + WIN_GROW.W.
 
 The window unit processes the windows of successive boundaries one at a time,
 in sequence order. When a window is started, the expected sequence s and Zf(s)
@@ -391,6 +403,14 @@ CAL_FOLLOWS set, until the CAL_REQ that follows has been reported or
 CAL_HOLD_CYCLES = 1024 cycles have passed. In ACQUIRE, LOS and while a
 calibration response is being sent the enable stays high.
 
+On entry to ACQUIRE the enable rises in the cycle in which STATUS first reads
+ACQUIRE, and on entry to LOS in the cycle after the one in which STATUS first
+reads LOS.
+
+A frame whose leading edge was taken while the enable was high keeps the
+enable high until the frame has been reported, whatever held it high, as long
+as CTRL.EN stays set.
+
 A frame is accepted when it is a CRC-valid SYNC frame whose timestamp lies in
 the window, boundaries included. Acceptance is decided from the timestamp
 alone when the frame is reported. Any other SYNC frame reported while the
@@ -400,6 +420,9 @@ cycle in which its enable rises, GUARD cycles before the cycle that holds
 pred − W_eff, also in ACQUIRE, where the enable itself stays high. A
 CRC-valid SYNC frame reported after the window is started but before it opens
 is ignored and raises no WIN_REJ.
+
+A CRC-valid SYNC frame reported while no window runs is ignored and raises no
+WIN_REJ.
 
 The hold of a window waits only for a frame whose leading edge the receiver
 takes while the window is open. The receiver takes a leading edge in cycle
@@ -475,9 +498,11 @@ the phase by D. Two frames halve the error that timestamp noise leaves in I.
 If either window misses instead, the block waits for a step again, and the
 next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED is set by this
 frequency step, and calibration of the hop below starts with it (section
-12.3). The frame accepted in the first window after a frequency step takes a
-re-step, which removes the drift that the old period word still adds before
-the new one applies, d·D/(2M) in the model of section 6.2. When that window
+12.3). FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section
+7.2), and the first calibration run starts in that cycle. The frame accepted in
+the first window after a frequency step takes a re-step, which removes the
+drift that the old period word still adds before the new one applies, d·D/(2M)
+in the model of section 6.2. When that window
 misses, the re-step is dropped and the next accepted frame follows the rules
 below.
 
@@ -489,10 +514,11 @@ the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step has no loop
 update and moves the carrier by e_full − e_last only, where e_last is the
 e_full of the last loop update (0 when a phase step came after it), so the
 loop keeps its own phase error and the frequency error that this error
-carries. A frame that meets the threshold right after a re-step on the
-threshold takes a frequency step instead, because an error that returns in the
-next frame is a frequency error and not a jump of the correction. Its D is the
-drift of one frame, so it removes half of that frequency error. The threshold
+carries. A frequency step leaves e_last unchanged. A frame that meets the
+threshold right after a re-step on the threshold takes a frequency step
+instead, because an error that returns in the next frame is a frequency error
+and not a jump of the correction. Its D is the drift of one frame, so it
+removes half of that frequency error. The threshold
 rule takes out a correction that changes by a hop delay while CORR_VALID stays
 clear, which happens when the hop above an upstream module completes its
 calibration before the hops below it. A small change of the correction stays
@@ -515,6 +541,11 @@ The frequency step leaves y within about 18 ppm RMS at the end of a four-hop
 chain at M = 16 (two timestamps of 400 ps RMS over two frames), which is
 accurate enough for the turnaround of a hop calibration (section 12.4).
 
+After a write in cycle a that clears CTRL.EN, FREQ_SETTLED reads 0 from cycle
+a + 2, and INTEG and FREQ_EST read 0 from cycle a + 3. A frame forwarded or a
+response sent after the write carries the y and SETTLED that these registers
+hold in the cycle in which they are taken (sections 12.1 and 12.5).
+
 5.4 Sequence tracking
 ---------------------
 
@@ -524,8 +555,11 @@ SEQJUMP_CNT, a pending phase-count command is dropped with CMD_DROP, and the
 local sequence counter takes the received sequence plus the number of local
 frame boundaries passed since the latched boundary. The expected sequences of
 windows already queued move by the same amount. The same rule sets the
-counter when a step is taken. Sequence jumps are not counted before the
-first step, and after it they drop a pending command in every state.
+counter when a step is taken, and STATUS.SEQ then reads the new value from
+cycle S + 3 of the step (section 7.2). An acquire update that the servo turns
+into a re-step or a frequency step (section 5.3) sets the counter as an update
+does, from cycle D + 2 of its decision. Sequence jumps are not counted before
+the first step, and after it they drop a pending command in every state.
 
 6 Servo
 =======
@@ -577,8 +611,8 @@ where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so grows by e/(2M)
 within one part in 2^17, and P becomes P_NOM + I. R(M) lies in
 2^17 .. 2^18 − 1 and is a constant table over M. A phase step and a re-step run
 steps 1 to 3 only. No step loads the capture registers. A window without
-update in TRACK or HOLDOVER, and every window in LOS, sets P = P_NOM + I and
-leaves I and y unchanged, and so does a miss in ACQUIRE after the step. The
+update in TRACK or HOLDOVER sets P = P_NOM + I and leaves I and y unchanged,
+and so does a miss in ACQUIRE after the step. The
 phase error e_full is published in PHASE_ERR at every update and at every
 step.
 
@@ -691,11 +725,13 @@ re-step and a frequency step (section 5.3). A phase step and a re-step leave
 I, P and y unchanged. The frequency step also stages the I, P and y of section
 6.1, which the time base takes at its next reference commit point as any other
 update.
-A negative step can leave the next valley in the past. The time base then
-advances period by period, at most one period every two cycles, until the next
-valley lies in the future, and these periods produce no gate edges. They are
-reported like other periods, so a boundary passed in the catch-up gets its
-window, because its frame is still to come. This happens when a frame is
+A negative step can leave the commit point of the next valley in the past. The
+time base then passes one period per reference record (section 7.2), starting
+with the record in S + 4 (S + 13 when the committed period is sent again),
+until the commit point of the next valley lies in the future, and these
+periods produce no gate edges. They are reported like other periods, so a
+boundary passed in the catch-up gets its window, because its frame is still to
+come. This happens when a frame is
 reported after the next local boundary at the end of a long chain. The
 arrival offset A becomes c_f, or c_f + e_last after a re-step or a frequency
 step, which is the old A minus the step. A phase step taken from step mode is
@@ -705,6 +741,17 @@ cycle R + 11 on. Windows are started after the step, from times that include
 it. A boundary that passed between the report and
 the step gets its window with its moved time, so its prediction is unchanged
 in absolute time as well.
+
+STATUS.SEQ and PERIOD_IDX show a period passed in the catch-up from 5 cycles
+before its record, which can be before the cycle that holds its valley. After
+any step, the committed period sent again in S + 13 shows from that cycle or
+from the cycle that holds its valley, whichever is later.
+
+For a re-step and a frequency step, a read of PHASE_ERR returns the frame's
+e_full from cycle S on, and a read of ARRIVAL the new A from cycle S + 2 on
+(section 7.2). Until then ARRIVAL keeps the A of the frame before, except
+after an acquire update that the servo turns into a step (section 5.3), for
+which it reads the frame's ts − Zf from cycle D + 1 as after any update.
 
 7 Time base and carriers
 ========================
@@ -718,8 +765,10 @@ slice. The valley occurs at the fine time of the integer part of Z(k). Every M
 valleys is a frame boundary (M = FRAME.M, 0 meaning 256), which advances the
 8-bit local sequence counter, so sequences, commands and windows keep running
 in holdover. The period index counts 0 .. M − 1 and is 0 in the period that
-starts at a boundary. After reset the reference carrier runs at P_NOM from
-Z(0) = 0 with sequence 0. Clearing CTRL.EN does not restart it. In OFF it
+starts at a boundary. STATUS.SEQ and PERIOD_IDX show a period from the cycle
+that holds its valley, except after a step (section 6.3). After reset the
+reference carrier runs at P_NOM from Z(0) = 0 with sequence 0.
+Clearing CTRL.EN does not restart it. In OFF it
 runs on from the Z it has, fraction included, and every period takes P_NOM
 (section 6.1), so the fraction of Z changes only by the fraction of P_NOM.
 
@@ -898,6 +947,11 @@ re-spread that have not started yet start with the new ones. Every module
 computes D from N_old and N_new alone, so the starts agree across the chain.
 A change from 8 to 3 has no added phases and completes within 27 periods.
 
+D_rest counts only while phases added by the earlier change (its global
+indices N_old to N_new − 1 that are below the new N) are still to start,
+wherever they are in the chain. Phases whose start period is the new k_a count
+as still to start and start with the new ones.
+
 A backward offset step shortens a period by up to T/64. At duties whose off
 time is under T/64 plus the dead time plus the minimum pulse, the clamp of
 section 10.2 merges the pulse with the next one instead of truncating it.
@@ -1039,9 +1093,13 @@ launch time has a fine part of 0. M periods must exceed the chain latency
 (about one frame length per hop) plus the window.
 
 A SYNC frame reported in cycle r is launched at the edge that starts cycle
-r + 23, whatever calibration is in progress. ``dn_tx_o`` is always idle by
-then, because a calibration request is launched only while the upstream
-receiver has no frame in progress (section 12.3). A request and its minimum
+r + 23, whatever calibration is in progress. When the previous forwarded frame
+or its gap still occupies ``dn_tx_o`` in cycle r, it is launched 45 cycles
+after the last chip of that frame instead, and the residence includes the
+wait. Only SYNC frames far closer than section 16 allows meet this, with 24 to
+44 cycles of idle line between them. A calibration request never delays the
+launch, because a request is launched only while the upstream receiver has no
+frame in progress (section 12.3). A request and its minimum
 gap take 408 cycles, and a SYNC frame is reported at least 920 cycles after
 its leading edge was taken, so the request has left the line before the frame
 is reported. The residence of a forwarded frame is therefore its report
@@ -1105,7 +1163,7 @@ neighbour.
 12.3 Calibration runs
 ---------------------
 
-The first run starts in the cycle after the first frequency step after reset
+The first run starts in cycle S + 2 of the first frequency step after reset
 (section 5.3), unless a run is already in progress. Its first exchange
 follows the next forwarded SYNC frame, and exchanges answered before the
 responder's FREQ_SETTLED are repeated as unsettled, so every hop of a chain
@@ -1119,7 +1177,8 @@ its end.
 
 The first request of a run and every repeated request wait for the next
 forwarded SYNC frame, without a time limit, and follow it with CAL_FOLLOWS
-set in that frame. After a good response the next request is ready at once.
+set in that frame. After a good response reported in cycle R the next request
+is ready in cycle R + 4.
 Every SYNC frame forwarded while a run is in progress, in the cycle before
 its launch, carries CAL_FOLLOWS, so the downstream receiver stays on after it
 (section 5.2) whether a request waits or an exchange is in flight. A request
@@ -1206,6 +1265,9 @@ start and answer with SETTLED clear, which uses no retry.
 A run that waits for a forwarded SYNC frame stays in progress while the
 module is in OFF, with ``dn_rx_en_o`` low, and goes on when frames are
 forwarded again.
+
+A request that is ready when the module enters OFF is launched, and its
+exchange runs in OFF.
 
 12.4 Hop delay arithmetic
 -------------------------
@@ -1332,7 +1394,12 @@ given as expressions.
    0x004   CTRL          RW      [0] EN, [1] GATE_EN. Reset 0
    0x008   STATUS        RO      [2:0] STATE (0 OFF, 1 ACQUIRE, 2 TRACK, 3 HOLDOVER, 4 LOS),
                                  [3] LOCKED, [4] STEPPED, [5] FREQ_SETTLED, [6] CAL_DONE,
-                                 [7] CAL_BUSY, [13:8] N, [23:16] SEQ, [31:24] PERIOD_IDX
+                                 [7] CAL_BUSY, [13:8] N, [23:16] SEQ, [31:24] PERIOD_IDX.
+                                 STEPPED is set from cycle S + 2 of every step (section
+                                 7.2) and cleared in OFF and when a window before the
+                                 frequency step misses (section 5.3). It stays set in LOS
+                                 and reads 0 from cycle R + 3 of the phase step that
+                                 leaves LOS until that step sets it
    0x00C   CMD_STATUS    RO      [0] PENDING, [13:8] N_NEW, [23:16] APPLY_SEQ
    0x010   P_NOM_FRAC    RW      [23:0] fraction of P_NOM. Reset 0
    0x014   P_NOM_INT     RW      [PERIOD_INT_W−1:0] integer part of P_NOM. Reset 480·2^FINE_W.
@@ -1351,7 +1418,8 @@ given as expressions.
    0x040   I_MAX         RW      [30:0] integrator clamp in P units. Reset 0x2000_0000
    0x044   RECIP         RW      [17:0] MANT, [29:24] SHIFT. Reset 139810, 8 + FINE_W
    0x048   PHASE_CFG     RW      [4:0] BASE, [15:8] MODE (bit i: 1 sawtooth, 0 triangle).
-                                 Reset 0
+                                 Reset 0. Bits of MODE for phases NPH and above read as
+                                 written and have no effect
    0x04C   DEADTIME      RW      [15:0] DT_H, [31:16] DT_L, in fine steps. Reset 16·2^FINE_W
                                  each
    0x050   MIN_PULSE     RW      [15:0] in fine steps. Reset 4·2^FINE_W
@@ -1400,28 +1468,47 @@ so it follows a change by one cycle.
 
 .. table:: Events
 
-   ===  ==========  =================================================================
-   Bit  Name        Set when
-   ===  ==========  =================================================================
-   0    LOCK        ACQUIRE moves to TRACK
-   1    HOLDOVER    HOLDOVER is entered
-   2    LOS         LOS is entered
-   3    SEQ_JUMP    a sequence jump is accepted
-   4    CMD_APPLY   a phase-count change applies
-   5    CMD_LATE    a command or active-count mismatch applies late
-   6    CMD_DROP    a pending command is dropped on a sequence jump
-   7    AXIS_ERR    a duty beat with phase index NPH or more is dropped
-   8    FAULT       a fault latch is set
-   9    CRC_ERR     a frame fails its CRC
-   10   CODE_ERR    a frame has a code violation, is truncated or is malformed
-   11   WIN_REJ     a CRC-valid SYNC frame falls outside its window
-   12   TDC_MISS    a leading edge has no TDC report
-   13   CAP         the capture registers were loaded
-   14   CAL_DONE    a hop calibration run completes
-   15   CAL_FAIL    a hop calibration run fails
-   16   ILOCK       the gate interlock drops an edge
-   17   MISS        a window ends without an accepted frame
-   ===  ==========  =================================================================
+   ===  ==========  ============================================  ================================
+   Bit  Name        Set when                                      Reads set from
+   ===  ==========  ============================================  ================================
+   0    LOCK        ACQUIRE moves to TRACK                        D + 24 of the locking update
+   1    HOLDOVER    HOLDOVER is entered                           D + 2
+   2    LOS         LOS is entered                                D + 2
+   3    SEQ_JUMP    a sequence jump is accepted                   D + 2
+   4    CMD_APPLY   a phase-count change applies                  B + 3
+   5    CMD_LATE    a command or active-count mismatch applies    B + 3
+                    late
+   6    CMD_DROP    a pending command is dropped on a sequence    the cycle after CMD_STATUS
+                    jump                                          shows the frame's command
+                                                                  (section 8.1)
+   7    AXIS_ERR    a duty beat with phase index NPH or more is   the cycle after the beat
+                    dropped
+   8    FAULT       a fault latch is set                          n + 3 or n + 4, n the cycle
+                                                                  in which ``fault_i`` rises
+   9    CRC_ERR     a frame fails its CRC                         R + 2
+   10   CODE_ERR    a frame has a code violation, is truncated    R + 2
+                    or is malformed
+   11   WIN_REJ     a CRC-valid SYNC frame falls outside its      R + 3
+                    window
+   12   TDC_MISS    a leading edge has no TDC report              R + 2
+   13   CAP         the capture registers were loaded             the cycle after the load
+                                                                  (section 13.4)
+   14   CAL_DONE    a hop calibration run completes               the cycle after the run
+                                                                  raises it (section 12.3)
+   15   CAL_FAIL    a hop calibration run fails                   the cycle after the run
+                                                                  raises it (section 12.3)
+   16   ILOCK       the gate interlock drops an edge              the cycle in which the edge
+                                                                  would have been driven
+                                                                  (section 3.2)
+   17   MISS        a window ends without an accepted frame       D + 2
+   ===  ==========  ============================================  ================================
+
+The last column gives the first cycle in which EVENT reads the bit set. R is
+the cycle in which the frame is reported (section 4.3), D the cycle of the
+window's decision (section 6.1) and B the first cycle in which STATUS.SEQ
+reads the sequence of the boundary. A W1C of the bit or a write of the
+event's counter in the cycle before meets the event as section 15 lists. The
+counter of an event reads its new value from the same cycle as the bit.
 
 13.4 Counters and capture
 -------------------------
@@ -1432,8 +1519,10 @@ the counter reads 1 afterwards.
 
 The capture registers CAP_TS, CAP_SEQ and CAP_ERR are loaded together, in one
 cycle, from the servo update of an accepted frame while EVENT.CAP is clear,
-and loading sets EVENT.CAP. Software reads the three and then writes 1 to
-EVENT.CAP to arm the next capture.
+and loading sets EVENT.CAP. The load takes place at the end of cycle D + 18 of
+an update in TRACK or HOLDOVER and of cycle D + 19 of an update in ACQUIRE,
+where D is the window's decision (section 6.1). Software reads the three and
+then writes 1 to EVENT.CAP to arm the next capture.
 
 14 Reset
 ========
@@ -1522,8 +1611,11 @@ resource is listed below.
    while a phase is forced off            fault, LOS, OFF or a cleared GATE_EN leaves
                                           the staged duties unchanged
    clearing CTRL.EN during a servo        the update is abandoned and the state goes
-   update                                 to OFF. An abandoned frequency step is not
-                                          taken and starts no calibration run
+   update                                 to OFF. A frequency step is abandoned when
+                                          the state reads OFF before its step cycle
+                                          S. When OFF begins in S, S + 1 or S + 2,
+                                          the carrier still moves by the step, and
+                                          no calibration run starts
    write of a gain, I_MAX, P_NOM or       the update in progress may use the old or
    RECIP during a servo update            the new value of each field; the next
                                           update uses the new values
