@@ -2,7 +2,8 @@
 # =============================================================================
 # pnr_report.py : sign-off figures of the layout flow's reports
 # =============================================================================
-"""Prints the worst setup and hold slack per corner, the router's DRC count,
+"""Prints the worst setup and hold slack per corner, the launch delays of the
+transmitter lines and their difference per corner, the router's DRC count,
 unrouted nets, cells and area of a layout run.
 
 Exit status: 0 when every goal is met, 1 when a goal is missed, 2 when a
@@ -15,6 +16,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+TX_PORTS = ("up_tx_o", "dn_tx_o")
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 
 
@@ -36,6 +38,9 @@ def parse_signoff(path):
     slack_line = re.compile(rf"^(setup_slack|hold_slack)\s+(\w+)\s+({NUMBER})$")
     count_line = re.compile(r"^(unrouted_nets|cells|physical_cells)\s+(\d+)$")
     area_line = re.compile(rf"^(cell_area_um2|core_area_um2)\s+({NUMBER})$")
+    launch_line = re.compile(
+        rf"^(tx_launch)\s+(\w+)\s+(\w+)\s+({NUMBER})\s+({NUMBER})$")
+    skew_line = re.compile(rf"^(tx_skew_slack)\s+(\w+)\s+(\w+)\s+({NUMBER})$")
     figures = {}
     for number, line in enumerate(read_lines(path), 1):
         line = line.strip()
@@ -53,10 +58,20 @@ def parse_signoff(path):
         if match:
             figures[match[1]] = float(match[2])
             continue
+        match = launch_line.match(line)
+        if match:
+            figures[match.group(1, 2, 3)] = (float(match[4]), float(match[5]))
+            continue
+        match = skew_line.match(line)
+        if match:
+            figures[match.group(1, 2, 3)] = float(match[4])
+            continue
         raise ReportError(f"{path}:{number}: line does not parse: {line!r}")
 
     needed = [(kind, corner) for corner in CORNERS
               for kind in ("setup_slack", "hold_slack")]
+    needed += [(kind, corner, port) for corner in CORNERS for port in TX_PORTS
+               for kind in ("tx_launch", "tx_skew_slack")]
     needed += ["unrouted_nets", "cells", "physical_cells", "cell_area_um2",
                "core_area_um2"]
     missing = [str(key) for key in needed if key not in figures]
@@ -134,6 +149,20 @@ def main():
         rows.append((f"hold slack {corner} (ps)",
                      f"{figures[('hold_slack', corner)]:.1f}",
                      figures[("hold_slack", corner)] >= 0))
+    # The skew check of the constraints bounds each line's latest rising edge
+    # against the other's earliest
+    for corner in CORNERS:
+        for port in TX_PORTS:
+            late, early = figures[("tx_launch", corner, port)]
+            rows.append((f"{port} late/early {corner} (ps)",
+                         f"{late:.1f}/{early:.1f}", None))
+        difference = (figures[("tx_launch", corner, "dn_tx_o")][0]
+                      - figures[("tx_launch", corner, "up_tx_o")][0])
+        margin = min(figures[("tx_skew_slack", corner, port)]
+                     for port in TX_PORTS)
+        rows.append((f"launch dn - up {corner} (ps)", f"{difference:+.1f}",
+                     margin >= 0))
+        rows.append((f"  margin to limit {corner} (ps)", f"{margin:.1f}", None))
     rows.append(("router DRC violations", str(drc), drc == 0))
     rows.append(("unrouted nets", str(figures["unrouted_nets"]),
                  figures["unrouted_nets"] == 0))

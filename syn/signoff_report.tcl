@@ -11,6 +11,35 @@ foreach corner $::env(CORNERS) {
   puts $channel [format "%-16s %-4s %.2f" hold_slack $corner [worst_slack -min -corner $corner]]
 }
 
+# Rising-edge launch delays of the transmitter lines per corner, latest and
+# earliest, in ps, and the slack of their skew check
+foreach corner $::env(CORNERS) {
+  foreach port {up_tx_o dn_tx_o} {
+    set late {}
+    set skew_slack {}
+    foreach path_end [find_timing_paths -rise_to [get_ports $port] -path_delay max_rise \
+                        -corner $corner -group_path_count 4 -endpoint_path_count 4] {
+      lappend late [get_property [lindex [get_property $path_end points] end] arrival]
+      if {[$path_end is_data_check]} {
+        lappend skew_slack [get_property $path_end slack]
+      }
+    }
+    set early {}
+    foreach path_end [find_timing_paths -rise_to [get_ports $port] -path_delay min_rise \
+                        -corner $corner -group_path_count 4 -endpoint_path_count 4] {
+      lappend early [get_property [lindex [get_property $path_end points] end] arrival]
+    }
+    if {[llength $late] && [llength $early]} {
+      puts $channel [format "%-16s %-4s %-8s %.2f %.2f" tx_launch $corner $port \
+                       [tcl::mathfunc::max {*}$late] [tcl::mathfunc::min {*}$early]]
+    }
+    if {[llength $skew_slack]} {
+      puts $channel [format "%-16s %-4s %-8s %.2f" tx_skew_slack $corner $port \
+                       [tcl::mathfunc::min {*}$skew_slack]]
+    }
+  }
+}
+
 # Signal nets with two or more pins and no wire
 set block [ord::get_db_block]
 set unrouted 0
