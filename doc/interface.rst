@@ -1230,10 +1230,13 @@ the round trip. Shifts round toward minus infinity as in section 6.1.
    5     HOP = (D + N) >> (LOG2 + 1), clamped to 0 .. 2^24 − 1
    ====  ====================================================================
 
-The bound on HOP minus the true hop delay H is built from four terms,
-with q the fine step, u the correction unit (2^-7 coarse step), σ_e the RMS
-edge jitter of the link and δy the error of a module's y against its true
-frequency offset from the master.
+H is the delay from the clock edge that launches a forwarded frame to the
+time that the module below takes as its leading edge, with the link delay
+taken equal in both directions. The bound on HOP − H is built from the six terms
+below, with q the fine step, u the correction unit (2^-7 coarse step), σ_e
+the RMS edge jitter of the link, δy the error of a module's y against its
+true frequency offset from the master, and the path delays of the second
+table.
 
 .. table:: Hop delay error terms
 
@@ -1248,20 +1251,53 @@ frequency offset from the master.
                                                               exchange, averaged over N
    frequency estimate             (T_rtt·\|δy_req\| +         round trip and turnaround
                                   T_turn·\|δy_rsp\|) / 2      converted with y
+   launch delay                   \|o_dn − o_up\| / 2         the round trip holds o_up
+                                  ≤ 25 ps                     where H holds o_dn
+   line drivers and TDC paths     \|d_dn − d_up + r_up −      the round trip holds d_up and
+                                  r_dn\| / 2 ≤ 25 ps          r_dn where H holds d_dn and
+                                                              r_up
    =============================  ==========================  ===============================
+
+The path delays of the last two terms are listed below. Each is taken at the
+rising edge, which carries the timestamps.
+
+.. table:: Launch and receive path delays
+
+   =====  ==================================================================
+   Delay  Path
+   =====  ==================================================================
+   o_dn   launching clock edge to ``dn_tx_o`` of the requester
+   o_up   launching clock edge to ``up_tx_o`` of the responder
+   d_dn   line driver from ``dn_tx_o`` to the link below
+   d_up   line driver from ``up_tx_o`` to the link above
+   r_up   link above to the TDC of ``up_rx_i``
+   r_dn   link below to the TDC of ``dn_rx_i``
+   =====  ==================================================================
+
+o_dn and o_up cover the clock tree insertion, the clock-to-output delay of
+the transmitter flop and the output buffering. The layout holds o_dn − o_up
+of one module within ±50 ps at the slow and the fast corner, which bounds
+the launch delay term at 25 ps for two modules at one supply and
+temperature. Between modules at different operating points, the change of
+o_up between them adds to it. The integrator must hold d_dn − d_up + r_up −
+r_dn within ±50 ps on every hop. Both terms have the same sign at every hop
+of a chain built of one design, so they add up along it, and module n of a
+chain can be off by n − 1 times their sum (150 ps at module 4). No register
+shows this offset.
 
 T_turn is about 406 cycles (845 ns) and T_rtt is T_turn plus twice the hop
 delay. The mean of HOP − H over many runs is within u plus the frequency
-term, because the first two terms average out when the jitter spreads each
-edge over more than a fine step. The jitter term is four standard deviations
-of the average of the 2N jittered edges, so with Gaussian jitter a run
-exceeds the sum of the four bounds with a probability of about 6·10^-5, and a
-test over many runs sets its limit to match. With the reset values (N = 8)
-and 200 ps RMS jitter, the jitter term is 200 ps and the sum is 249 ps at
-FINE_W = 5 plus the frequency term, which is 9 ps when \|δy\| ≤ 10 ppm at
-both ends. A module answers with SETTLED only once its frequency estimate has
-settled (section 12.5), so δy_rsp is the settled error and never the full
-crystal offset.
+term and the last two terms, because the first two terms average out when
+the jitter spreads each edge over more than a fine step. The jitter term is
+four standard deviations of the average of the 2N jittered edges, so with
+Gaussian jitter a run exceeds the sum of the bounds with a probability of
+about 6·10^-5, and a test over many runs sets its limit to match. With the
+reset values (N = 8) and 200 ps RMS jitter, the jitter term is 200 ps and
+the first three terms sum to 249 ps at FINE_W = 5. The last two terms add
+50 ps, so the bound is 299 ps plus the frequency term, which is 9 ps when
+\|δy\| ≤ 10 ppm at both ends. A module answers with SETTLED only once its
+frequency estimate has settled (section 12.5), so δy_rsp is the settled
+error and never the full crystal offset.
 
 12.5 Responder
 --------------
