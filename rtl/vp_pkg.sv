@@ -33,6 +33,10 @@ package vp_pkg;
   typedef logic [PERIOD_W-1:0] period_t;
   typedef logic [ZACC_W-1:0] zacc_t;
 
+  // P_NOM at reset, 480 cycles
+  localparam pint_t P_NOM_INT_RESET = pint_t'(480 << FINE_W);
+  localparam period_t P_NOM_RESET = {P_NOM_INT_RESET, PERIOD_FRAC_W'(0)};
+
   // ===========================================================================
   // Fixed latencies, in clock cycles
   // ===========================================================================

@@ -128,12 +128,10 @@ module vp_regs
   // Reset values
   // ===========================================================================
 
-  localparam pint_t P_NOM_INT_RESET = pint_t'(480 << FINE_W);
-
   localparam cfg_t CFG_RESET = '{
       en: 1'b0,
       gate_en: 1'b0,
-      p_nom: {P_NOM_INT_RESET, PERIOD_FRAC_W'(0)},
+      p_nom: P_NOM_RESET,
       frame_m: 8'd16,
       win: 20'(16 << FINE_W),
       win_grow: 20'(1 << FINE_W),
