@@ -135,10 +135,13 @@ module vp_servo
   servo_state_e state_q;
   logic         off_q;
   logic         done_q;
+  period_t      period_q;
   logic         gate_en;
   logic         clk_gated;
 
-  assign gate_en = req_valid_i | (state_q != SV_IDLE) | done_q | (off_i ^ off_q);
+  // Also open while CTRL.EN is clear and the period word differs from P_NOM
+  assign gate_en = req_valid_i | (state_q != SV_IDLE) | done_q | (off_i ^ off_q) |
+      (!cfg_i.en & (period_q != cfg_i.p_nom));
 
   vp_clock_gate #(
       .FLOPS(GATED_FLOPS)
@@ -556,13 +559,12 @@ module vp_servo
   // Control and result registers
   // ===========================================================================
 
-  stime_t  e_full_q;
-  stime_t  step_val_q;
-  logic    fstepped_q;
-  logic    thr_step_q;
-  period_t period_q;
-  logic    step_q;
-  logic    stepped_q;
+  stime_t e_full_q;
+  stime_t step_val_q;
+  logic   fstepped_q;
+  logic   thr_step_q;
+  logic   step_q;
+  logic   stepped_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -586,7 +588,7 @@ module vp_servo
       big_prev_q <= 1'b0;
       integ_q <= '0;
       freq_q <= '0;
-      period_q <= '0;
+      period_q <= P_NOM_RESET;
     end else begin
       state_q <= state_d;
       slice_en_q <= slice_en_d;
@@ -646,6 +648,14 @@ module vp_servo
           freq_q <= scale_freq(mul_p, shift_q);
         end
       end
+
+      // The status reads this register, which takes P_NOM from the first cycle
+      // with CTRL.EN clear, one ahead of OFF, and stages no word of a job that
+      // finishes then. A P_NOM write in OFF reaches it a cycle after the time
+      // base, and no APB access can fall in that cycle.
+      if (!cfg_i.en) begin
+        period_q <= cfg_i.p_nom;
+      end
     end
   end
 
@@ -667,7 +677,7 @@ module vp_servo
   assign res_o.e_full = e_full_q;
   assign res_o.integ = integ_q;
   assign res_o.freq_est = freq_q;
-  assign res_o.period = p_stage_o;
+  assign res_o.period = period_q;
 
   // ===========================================================================
   // Unused signals
@@ -678,7 +688,6 @@ module vp_servo
   assign unused_signals = ^{
     req_i.seq,
     req_i.corr_valid,
-    cfg_i.en,
     cfg_i.gate_en,
     cfg_i.win,
     cfg_i.win_grow,

@@ -26,7 +26,6 @@ module vp_timebase
 
     // Time
     output coarse_t coarse_o,
-    output period_t p_cur_o,
 
     // Reference period record, one per period
     output logic     rec_valid_o,
@@ -180,8 +179,8 @@ module vp_timebase
   seq_t                          seq_d;
   logic      [       PIDX_W-1:0] pidx_q;
   logic      [       PIDX_W-1:0] pidx_d;
-  period_t                       p_cur_q;
-  period_t                       p_cur_d;
+  pint_t                         p_cur_q;
+  pint_t                         p_cur_d;
 
   // Flop count behind the gate, for the power figures. The catch-up flag and
   // the record's period index are left out, because no unit of the block reads
@@ -507,7 +506,7 @@ module vp_timebase
       rec_valid_d = 1'b1;
       rec_d.z_cur = last_int_q;
       rec_d.z_next = committed_q ? vz_int_q : acc_int_q;
-      rec_d.p_int = p_cur_q[PERIOD_W-1:PERIOD_FRAC_W];
+      rec_d.p_int = p_cur_q;
       rec_d.pidx = pidx_q;
       rec_d.boundary = (pidx_q == '0);
       rec_d.next_boundary = committed_q ? (vz_pidx_q == '0) : (acc_pidx_q == '0);
@@ -525,7 +524,7 @@ module vp_timebase
     if (pass) begin
       last_int_d = pass_int;
       pidx_d = pass_pidx;
-      p_cur_d = p_k_q;
+      p_cur_d = p_k_int;
       if (pass_pidx == '0) begin
         zf_last_d = pass_int;
         if (!pass_quiet) begin
@@ -654,7 +653,6 @@ module vp_timebase
   // ===========================================================================
 
   assign coarse_o = coarse_q;
-  assign p_cur_o = p_cur_q;
   assign rec_valid_o = rec_valid_q;
   assign rec_o = rec_q;
   assign valley_o = valley_q;
@@ -699,7 +697,7 @@ module vp_timebase
   `VP_ASSERT_KNOWN(a_rec_valid_known, rec_valid_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_rec_known, rec_valid_o ? rec_o : '0, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_valley_known, {valley_o, boundary_o, catchup_o}, clk_i, rst_ni)
-  `VP_ASSERT_KNOWN(a_frame_known, {zf_last_o, seq_o, pidx_o, p_cur_o}, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(a_frame_known, {zf_last_o, seq_o, pidx_o}, clk_i, rst_ni)
 
   `VP_COVER(c_catchup_boundary, boundary_o && catchup_o, clk_i, rst_ni)
   `VP_COVER(c_step_in_valley_wait, step_pend_q && (state_q == TB_VALLEY), clk_i, rst_ni)

@@ -73,7 +73,6 @@ module vp_top
 
   // Time base
   coarse_t               coarse;
-  period_t               p_cur;
   logic                  rec_valid;
   ref_rec_t              rec;
   logic                  valley;
@@ -198,7 +197,6 @@ module vp_top
       .seq_val_i  (seq_val),
       .seq_ref_i  (seq_ref),
       .coarse_o   (coarse),
-      .p_cur_o    (p_cur),
       .rec_valid_o(rec_valid),
       .rec_o      (rec),
       .valley_o   (valley),
@@ -413,7 +411,7 @@ module vp_top
     status.cmd_pending   = cmd_pending;
     status.cmd_n_new     = cmd.n_new;
     status.cmd_apply_seq = cmd.apply_seq;
-    status.period        = p_cur;
+    status.period        = servo_res.period;
     status.integ         = servo_res.integ;
     status.freq_est      = servo_res.freq_est;
     status.phase_err     = servo_res.e_full;

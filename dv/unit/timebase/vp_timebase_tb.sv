@@ -28,7 +28,6 @@ module vp_timebase_tb
 );
 
   coarse_t        coarse;
-  period_t        p_cur;
   ref_rec_t       rec;
   time_t          zf_last;
   seq_t           seq;
@@ -47,7 +46,6 @@ module vp_timebase_tb
       .seq_val_i  ('0),
       .seq_ref_i  ('0),
       .coarse_o   (coarse),
-      .p_cur_o    (p_cur),
       .rec_valid_o(rec_valid_o),
       .rec_o      (rec),
       .valley_o   (valley_o),
