@@ -24,15 +24,17 @@ module vp_sync_rx
     input  logic       rx_hold_i,
     output logic       rx_en_o,
 
-    // Time base at the report
+    // Time base and window at the report
     input time_t zf_last_i,
     input seq_t  seq_i,
+    input logic  in_span_i,
 
     // Report under judgement
     output logic       judge_o,
     output rx_result_t res_o,
     output time_t      res_zf_o,
     output seq_t       res_seq_o,
+    output logic       res_span_o,
     output time_t      res_arrival_o,
     output logic       hold_o,
 
@@ -59,6 +61,8 @@ module vp_sync_rx
   time_t                      res_zf_d;
   seq_t                       res_seq_q;
   seq_t                       res_seq_d;
+  logic                       res_span_q;
+  logic                       res_span_d;
   logic                       judge_q;
   logic                       judge_d;
   logic                       pend_q;
@@ -75,6 +79,7 @@ module vp_sync_rx
   localparam int unsigned GATED_FLOPS  = $bits(res_q) - $bits(res_q.frame.cmd.rsvd) -
                                          $bits(res_q.frame.cal_follows) +
                                          $bits(res_zf_q) + $bits(res_seq_q) +
+                                         $bits(res_span_q) +
                                          $bits(judge_q) + $bits(pend_q) + $bits(cal_cnt_q) +
                                          $bits(arr_lo_q);
   // verilog_format: on
@@ -93,15 +98,18 @@ module vp_sync_rx
     res_d = res_q;
     res_zf_d = res_zf_q;
     res_seq_d = res_seq_q;
+    res_span_d = res_span_q;
     cal_cnt_d = cal_cnt_q;
     arr_lo_d = {1'b0, res_q.ts[HALF_W-1:0]} - {1'b0, res_zf_q[HALF_W-1:0]};
 
-    // A decision in progress keeps its frame, and a report then is not judged
+    // A decision in progress keeps its frame, and a report then is not judged.
+    // The window state of the report cycle is kept for the judgement.
     judge_d = rx_done_i && !keep_i;
     if (rx_done_i && !keep_i) begin
       res_d = rx_result_i;
       res_zf_d = zf_last_i;
       res_seq_d = seq_i;
+      res_span_d = in_span_i;
     end
 
     // Frame in decode, from its leading edge to its report
@@ -162,6 +170,7 @@ module vp_sync_rx
       res_q <= '0;
       res_zf_q <= '0;
       res_seq_q <= '0;
+      res_span_q <= 1'b0;
       judge_q <= 1'b0;
       pend_q <= 1'b0;
       cal_cnt_q <= '0;
@@ -170,6 +179,7 @@ module vp_sync_rx
       res_q <= res_d;
       res_zf_q <= res_zf_d;
       res_seq_q <= res_seq_d;
+      res_span_q <= res_span_d;
       judge_q <= judge_d;
       pend_q <= pend_d;
       cal_cnt_q <= cal_cnt_d;
@@ -186,6 +196,7 @@ module vp_sync_rx
   assign res_o = res_q;
   assign res_zf_o = res_zf_q;
   assign res_seq_o = res_seq_q;
+  assign res_span_o = res_span_q;
 
   // Arrival against the last boundary, the upper half formed when it is read
   assign res_arrival_o = {

@@ -38,6 +38,7 @@ module vp_sync_span
     input logic  judge_i,
     input logic  sync_ok_i,
     input time_t ts_i,
+    input logic  res_span_i,
     input logic  hold_i,
 
     // Window
@@ -160,6 +161,7 @@ module vp_sync_span
   coarse_t off_diff;
   logic    on_due;
   logic    off_due;
+  logic    spanning;
   logic    in_span;
   logic    in_window;
   logic    accept;
@@ -176,8 +178,11 @@ module vp_sync_span
   assign on_due = !on_diff_q[COARSE_W-1] || (on_diff_q == '1);
   assign off_due = !off_diff_q[COARSE_W-1] || (off_diff_q == '1);
 
-  // A CRC-valid SYNC frame reported while the window or its hold runs
-  assign in_span = (state_q inside {SP_OPEN, SP_PRIOR, SP_HOLD});
+  // A CRC-valid SYNC frame reported while the window or its hold runs. The
+  // judgement comes a cycle after the report, when the window may already have
+  // opened or ended, and takes the window state registered with the report.
+  assign spanning = (state_q inside {SP_OPEN, SP_PRIOR, SP_HOLD});
+  assign in_span = res_span_i;
   assign in_window = time_le(lo_q, ts_i) && time_le(ts_i, hi_q);
   assign accept = judge_i && sync_ok_i && in_span && in_window;
 
@@ -452,7 +457,7 @@ module vp_sync_span
   // ===========================================================================
 
   assign open_next_o = (state_d inside {SP_OPEN, SP_PRIOR});
-  assign in_span_o = in_span;
+  assign in_span_o = spanning;
   assign win_rej_o = judge_i && sync_ok_i && in_span && !in_window;
   // The acknowledge is registered, and the outcome counts as taken from then on
   assign done_o = (state_q == SP_DONE) && !ack_q;

@@ -68,6 +68,8 @@ module vp_sync_window
   rx_result_t res_q;
   time_t      res_zf_q;
   seq_t       res_seq_q;
+  logic       res_span_q;
+  logic       span_in;
   logic       hold;
   logic       rx_tdc_miss;
   logic       rx_code_err;
@@ -88,10 +90,12 @@ module vp_sync_window
       .rx_en_o      (rx_en_o),
       .zf_last_i    (zf_last_i),
       .seq_i        (seq_i),
+      .in_span_i    (span_in),
       .judge_o      (judge_q),
       .res_o        (res_q),
       .res_zf_o     (res_zf_q),
       .res_seq_o    (res_seq_q),
+      .res_span_o   (res_span_q),
       .res_arrival_o(arr_ref),
       .hold_o       (hold),
       .tdc_miss_o   (rx_tdc_miss),
@@ -116,7 +120,6 @@ module vp_sync_window
   logic              windows_on;
   logic              queue_flush;
   logic              span_open_next;
-  logic              span_in;
   logic              span_rej;
   logic              span_done;
   logic              span_accept;
@@ -161,6 +164,7 @@ module vp_sync_window
       .judge_i     (judge_q),
       .sync_ok_i   (res_sync_ok),
       .ts_i        (res_q.ts),
+      .res_span_i  (res_span_q),
       .hold_i      (hold),
       .open_next_o (span_open_next),
       .in_span_o   (span_in),
