@@ -365,13 +365,24 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
       step_read(9, step_reads_.phase_err, value, mask);
       return true;
     case reg::kPeriodInt:
-      value = static_cast<uint32_t>(period_in_force_ >> 24);
-      mask = staged_ == period_in_force_ && pending_stage_.empty() ? 0xFFFFFFFF : 0;
+    case reg::kPeriodFrac: {
+      // The word last staged. A job whose staging cycle is not yet sure leaves
+      // the bits in which the two words differ unchecked.
+      uint64_t word = staged_;
+      uint64_t unsure = 0;
+      for (const Staged& s : pending_stage_) {
+        if (s.hi <= now_) {
+          word = s.period;
+          unsure = 0;
+        } else if (s.lo <= now_) {
+          unsure |= word ^ s.period;
+        }
+      }
+      const bool whole = addr == reg::kPeriodInt;
+      value = static_cast<uint32_t>(whole ? word >> 24 : word & 0xFFFFFF);
+      mask = ~static_cast<uint32_t>(whole ? unsure >> 24 : unsure & 0xFFFFFF);
       return true;
-    case reg::kPeriodFrac:
-      value = static_cast<uint32_t>(period_in_force_ & 0xFFFFFF);
-      mask = staged_ == period_in_force_ && pending_stage_.empty() ? 0xFFFFFFFF : 0;
-      return true;
+    }
     case reg::kInteg: value = static_cast<uint32_t>(servo_.integ); return true;
     case reg::kFreqEst: value = static_cast<uint32_t>(servo_.freq_est) & 0x3FFFF; return true;
     case reg::kArrival:
