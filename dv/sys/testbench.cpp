@@ -79,6 +79,64 @@ Line& attach_tx(Env& env, TxPort*& port_slot) {
   return line;
 }
 
+size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs) {
+  const std::vector<uint8_t> chips = manchester(encode_bits(f));
+  const int id = static_cast<int>(line.frames.size());
+  std::vector<Transition> add;
+  bool level = false;
+  for (size_t c = 0; c <= chips.size(); ++c) {
+    const bool next = c < chips.size() ? chips[c] != 0 : false;
+    if (next == level) continue;
+    Transition tr;
+    tr.t = lead_fs + std::llround(static_cast<double>(c) * kChipCycles * cycle_fs);
+    tr.level = next;
+    tr.frame = id;
+    add.push_back(tr);
+    level = next;
+  }
+  LinkFrame lf;
+  lf.index = static_cast<unsigned>(id);
+  lf.plan.frame = f;
+  *lf.chips = chips;
+  lf.lead_fs = add.front().t;
+  lf.end_fs = add.back().t;
+  line.frames.push_back(lf);
+  for (const Transition& tr : add) {
+    auto at = std::upper_bound(line.transitions.begin(), line.transitions.end(), tr.t,
+                               [](int64_t t, const Transition& x) { return t < x.t; });
+    line.transitions.insert(at, tr);
+  }
+  return static_cast<size_t>(id);
+}
+
+AccessPlan::AccessPlan(Dut& d) {
+  d.per_cycle.push_back([this](Dut& x) { poll(x); });
+}
+
+TimedAccess& AccessPlan::at(int64_t cycle, bool write, uint32_t addr, uint32_t data) {
+  TimedAccess a;
+  a.cycle = cycle;
+  a.write = write;
+  a.addr = addr;
+  a.data = data;
+  list_.push_back(a);
+  return list_.back();
+}
+
+// An access queued now has its setup phase in the next cycle and its access
+// phase in the one after
+void AccessPlan::poll(Dut& x) {
+  for (size_t i = next_; i < list_.size(); ++i) {
+    TimedAccess& a = list_[i];
+    if (!a.op && x.coarse() + 3 >= a.cycle) a.op = x.apb(a.write, a.addr, a.data);
+    if (a.op && a.op->done && !a.predicted) {
+      if (!a.write) x.model->expected_read(a.addr, a.want, a.mask);
+      a.predicted = true;
+    }
+  }
+  while (next_ < list_.size() && list_[next_].predicted) ++next_;
+}
+
 double Bench::wait_lock(double limit_periods) {
   const int64_t start = env.now_fs();
   const int64_t limit = static_cast<int64_t>(limit_periods * period_fs());

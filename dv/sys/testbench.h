@@ -3,6 +3,7 @@
 // =============================================================================
 #pragma once
 
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -107,6 +108,46 @@ struct ChainBench {
 
 // New line driven by a module's transmitter port and read by the test
 Line& attach_tx(Env& env, TxPort*& port_slot);
+
+// Frame sent on a line from outside any module, without jitter; returns its index
+size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs);
+
+// CAL_CTRL with its fields (section 13.2)
+inline uint32_t cal_ctrl(unsigned log2, unsigned retry, unsigned timeout, bool start) {
+  return (timeout << 16) | (retry << 4) | (log2 << 1) | (start ? 1u : 0u);
+}
+
+// =============================================================================
+// APB accesses placed in given cycles
+// =============================================================================
+
+// One access planned for an access phase in a given cycle of its module. A
+// read keeps the model's prediction of the cycle in which it completed.
+struct TimedAccess {
+  int64_t cycle = 0;
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  std::shared_ptr<ApbOp> op;
+  bool predicted = false;
+  uint32_t want = 0, mask = 0;
+  bool on_time() const { return op && op->done && op->cycle == cycle; }
+};
+
+// Accesses of one module, issued from its per-cycle hooks in the order
+// planned. The test keeps the APB port free around each planned cycle, and
+// an access planned less than three cycles ahead goes late.
+class AccessPlan {
+ public:
+  explicit AccessPlan(Dut& d);
+  TimedAccess& at(int64_t cycle, bool write, uint32_t addr, uint32_t data = 0);
+  bool done() const { return next_ == list_.size(); }
+
+ private:
+  void poll(Dut& x);
+  std::deque<TimedAccess> list_;
+  size_t next_ = 0;
+};
 
 // Master sequence of the frame in force at a time, on a link
 unsigned master_seq_at(const Master& master, const MasterLink& link, double t_fs);
