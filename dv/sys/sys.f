@@ -23,6 +23,7 @@ tests_range.cpp
 tests_soak.cpp
 tests_regs.cpp
 tests_period.cpp
+tests_cal_timing.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp
