@@ -472,8 +472,115 @@ void cal_follows_start(Env& env) {
   d.per_cycle.clear();
 }
 
+// =============================================================================
+// START in the last cycle of a run (sections 12.3 and 15)
+// =============================================================================
+
+// A run of one exchange whose good response is reported in R clears CAL_BUSY
+// and raises CAL_DONE in E = R + 32 + FINE_W. STATUS is first read around E.
+// Then START is written with its access phase from R + 27 + FINE_W to
+// R + 33 + FINE_W: a START that takes effect before E is ignored, and one in E
+// or later starts a new run. Every run ends with CAL_DONE, and no design
+// assertion fails on the way.
+void cal_start_last_busy(Env& env) {
+  CalBench cb(env);
+  Bench& b = *cb.b;
+  Dut& d = *b.dut;
+  Responder& below = *cb.below;
+  const int64_t fw = d.fine_w;
+  if (!cb.bring_up(env)) return;
+  AccessPlan plan(d);
+  const int64_t end_after = 32 + fw;
+
+  // A run on START, up to the report R of its response, seen as the end of dn_rx_en_o
+  auto run_to_report = [&](int64_t* report_cycle) {
+    const size_t falls = below.falls.size();
+    env.write(d, reg::kCalCtrl, cal_ctrl(0, 2, 2048, true));
+    const bool seen = env.run_until([&] { return below.falls.size() > falls; },
+                                    static_cast<int64_t>(3 * cb.sc.m * b.period_fs()));
+    *report_cycle = seen ? below.falls.back() - 1 : -1;
+    return seen;
+  };
+
+  // CAL_BUSY around E
+  std::vector<std::pair<int64_t, bool>> busy;
+  for (int64_t phase = 0; phase < 2; ++phase) {
+    int64_t r = -1;
+    if (!run_to_report(&r)) {
+      report.fail("no response reported in a run on START");
+      return;
+    }
+    std::vector<TimedAccess*> reads;
+    for (int64_t j = 0; j < 4; ++j) reads.push_back(&plan.at(r + end_after - 4 + phase + 2 * j, false, reg::kStatus));
+    env.run_until([&] { return plan.done(); }, 20 * kUs);
+    for (const TimedAccess* a : reads) {
+      if (a->on_time()) busy.push_back({a->cycle - r, (a->op->rdata & kCalBusy) != 0});
+    }
+    CHECK(run_ended(env, b, 2), "a run on START does not end with CAL_DONE");
+    env.write(d, reg::kEvent, kRunEvents);
+  }
+  CHECK(busy.size() == 8, "%zu of 8 STATUS reads went in their planned cycles", busy.size());
+  for (const auto& x : busy) {
+    const bool want = x.first < end_after;
+    CHECK(x.second == want, "STATUS.CAL_BUSY reads %d in R + %lld of the last good response, section 12.3 gives %d "
+          "(the run ends in R + %lld)", x.second, static_cast<long long>(x.first), want,
+          static_cast<long long>(end_after));
+  }
+
+  // START around E
+  unsigned bad = 0;
+  for (int64_t k = 27; k <= 33; ++k) {
+    int64_t r = -1;
+    if (!run_to_report(&r)) {
+      report.fail("no response reported in a run on START");
+      return;
+    }
+    const unsigned asserts = env.assertion_failures();
+    const unsigned errors = report.errors;
+    const int64_t at = r + k + fw;
+    const TimedAccess& w = plan.at(at, true, reg::kCalCtrl, cal_ctrl(0, 2, 2048, true));
+    env.run_until([&] { return plan.done(); }, 20 * kUs);
+    env.run_cycles(d, 40);
+    const uint32_t ev = env.read(d, reg::kEvent);
+    const uint32_t st = b.status();
+    const bool ignored = at + 1 < r + end_after;
+    CHECK(w.on_time(), "START planned for R + %lld + FINE_W went in R + %lld + FINE_W", static_cast<long long>(k),
+          static_cast<long long>(w.op->cycle - r - fw));
+    CHECK((ev & (1u << kEvCalDone)) && !(ev & (1u << kEvCalFail)),
+          "START with its access phase in R + %lld + FINE_W: EVENT 0x%05x after the run, CAL_DONE expected",
+          static_cast<long long>(k), ev);
+    const unsigned fired = env.assertion_failures() - asserts;
+    CHECK(fired == 0, "START with its access phase in R + %lld + FINE_W, taking effect in R + %lld + FINE_W (the "
+          "run ends in R + 32 + FINE_W): %u design assertion failures", static_cast<long long>(k),
+          static_cast<long long>(k + 1), fired);
+    env.write(d, reg::kEvent, kRunEvents);
+    if (ignored) {
+      CHECK(!(st & kCalBusy), "START taking effect in R + %lld + FINE_W, while CAL_BUSY is set, starts a run "
+            "(STATUS 0x%08x)", static_cast<long long>(k + 1), st);
+      env.run_fs(static_cast<int64_t>(1.5 * cb.sc.m * b.period_fs()));
+      const DownFrame* extra = below.first(kCalReq, r);
+      const uint32_t st_later = b.status();
+      CHECK(!extra && !(st_later & kCalBusy), "START taking effect in R + %lld + FINE_W, while CAL_BUSY is set: "
+            "request %d, STATUS 0x%08x a frame later, the START must be ignored", static_cast<long long>(k + 1),
+            extra != nullptr, st_later);
+    } else {
+      CHECK(st & kCalBusy, "START taking effect in R + %lld + FINE_W, with CAL_BUSY clear, starts no run (STATUS "
+            "0x%08x)", static_cast<long long>(k + 1), st);
+      CHECK(run_ended(env, b, 4 * cb.sc.m), "the run started in R + %lld + FINE_W does not end with CAL_DONE",
+            static_cast<long long>(k + 1));
+      env.write(d, reg::kEvent, kRunEvents);
+    }
+    if (report.errors != errors) ++bad;
+  }
+  report.figure("start_last_busy_bad", bad, "cases");
+  const uint32_t st = b.status();
+  CHECK((st & 7) == kTrack && (st & kLocked), "state %u at the end", st & 7);
+  d.per_cycle.clear();
+}
+
 Register r1("cal_settled_los", cal_settled_los);
 Register r2("cal_follows_start", cal_follows_start);
+Register r3("cal_start_last_busy", cal_start_last_busy);
 
 }  // namespace
 
