@@ -79,6 +79,46 @@ Line& attach_tx(Env& env, TxPort*& port_slot) {
   return line;
 }
 
+size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs) {
+  const std::vector<uint8_t> chips = manchester(encode_bits(f));
+  const int id = static_cast<int>(line.frames.size());
+  std::vector<Transition> add;
+  bool level = false;
+  for (size_t c = 0; c <= chips.size(); ++c) {
+    const bool next = c < chips.size() ? chips[c] != 0 : false;
+    if (next == level) continue;
+    Transition tr;
+    tr.t = lead_fs + std::llround(static_cast<double>(c) * kChipCycles * cycle_fs);
+    tr.level = next;
+    tr.frame = id;
+    add.push_back(tr);
+    level = next;
+  }
+  LinkFrame lf;
+  lf.index = static_cast<unsigned>(id);
+  lf.plan.frame = f;
+  *lf.chips = chips;
+  lf.lead_fs = add.front().t;
+  lf.end_fs = add.back().t;
+  line.frames.push_back(lf);
+  for (const Transition& tr : add) {
+    auto at = std::upper_bound(line.transitions.begin(), line.transitions.end(), tr.t,
+                               [](int64_t t, const Transition& x) { return t < x.t; });
+    line.transitions.insert(at, tr);
+  }
+  return static_cast<size_t>(id);
+}
+
+void program_period(Env& env, Dut& d, double period_cycles) {
+  const uint32_t p_nom = static_cast<uint32_t>(period_cycles) << d.fine_w;
+  int shift = 0;
+  while (std::ldexp(1.0, 18 + shift + 1) / p_nom < 262143.0) ++shift;
+  const uint32_t recip = static_cast<uint32_t>(std::lround(std::ldexp(1.0, 18 + shift) / p_nom));
+  env.write(d, reg::kPNomFrac, 0);
+  env.write(d, reg::kPNomInt, p_nom);
+  env.write(d, reg::kRecip, (static_cast<uint32_t>(shift) << 24) | recip);
+}
+
 double Bench::wait_lock(double limit_periods) {
   const int64_t start = env.now_fs();
   const int64_t limit = static_cast<int64_t>(limit_periods * period_fs());

@@ -108,6 +108,12 @@ struct ChainBench {
 // New line driven by a module's transmitter port and read by the test
 Line& attach_tx(Env& env, TxPort*& port_slot);
 
+// Frame placed on a line from outside any module, its chips timed at cycle_fs
+size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs);
+
+// P_NOM and RECIP for a carrier of period_cycles
+void program_period(Env& env, Dut& d, double period_cycles);
+
 // Master sequence of the frame in force at a time, on a link
 unsigned master_seq_at(const Master& master, const MasterLink& link, double t_fs);
 

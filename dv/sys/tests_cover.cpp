@@ -56,40 +56,6 @@ bool hop_matches(const Dut& d, const std::vector<GoodExchange>& ex, unsigned log
 }
 
 // =============================================================================
-// Frames sent on a line from outside any module
-// =============================================================================
-
-size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs) {
-  const std::vector<uint8_t> chips = manchester(encode_bits(f));
-  const int id = static_cast<int>(line.frames.size());
-  std::vector<Transition> add;
-  bool level = false;
-  for (size_t c = 0; c <= chips.size(); ++c) {
-    const bool next = c < chips.size() ? chips[c] != 0 : false;
-    if (next == level) continue;
-    Transition tr;
-    tr.t = lead_fs + std::llround(static_cast<double>(c) * kChipCycles * cycle_fs);
-    tr.level = next;
-    tr.frame = id;
-    add.push_back(tr);
-    level = next;
-  }
-  LinkFrame lf;
-  lf.index = static_cast<unsigned>(id);
-  lf.plan.frame = f;
-  *lf.chips = chips;
-  lf.lead_fs = add.front().t;
-  lf.end_fs = add.back().t;
-  line.frames.push_back(lf);
-  for (const Transition& tr : add) {
-    auto at = std::upper_bound(line.transitions.begin(), line.transitions.end(), tr.t,
-                               [](int64_t t, const Transition& x) { return t < x.t; });
-    line.transitions.insert(at, tr);
-  }
-  return static_cast<size_t>(id);
-}
-
-// =============================================================================
 // Calibration responses that do not end an exchange as good
 // =============================================================================
 

@@ -110,17 +110,6 @@ std::vector<std::pair<int64_t, unsigned>> requests(Dut& up, int64_t from_fine) {
   return out;
 }
 
-// Nominal period and reciprocal for a master carrier of period_cycles
-void program_period(Env& env, Dut& d, double period_cycles) {
-  const uint32_t p_nom = static_cast<uint32_t>(period_cycles) << d.fine_w;
-  int shift = 0;
-  while (std::ldexp(1.0, 18 + shift + 1) / p_nom < 262143.0) ++shift;
-  const uint32_t recip = static_cast<uint32_t>(std::lround(std::ldexp(1.0, 18 + shift) / p_nom));
-  env.write(d, reg::kPNomFrac, 0);
-  env.write(d, reg::kPNomInt, p_nom);
-  env.write(d, reg::kRecip, (static_cast<uint32_t>(shift) << 24) | recip);
-}
-
 // LOCKED seen by polling against the cycle in which the model locks
 void check_lock_model(Dut& d, double lock_fs, double period, const char* who) {
   const int64_t cycle = d.model->lock_cycle();
