@@ -22,6 +22,7 @@ tests_chain8.cpp
 tests_range.cpp
 tests_soak.cpp
 tests_regs.cpp
+tests_corners.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp
