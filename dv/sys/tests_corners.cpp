@@ -170,7 +170,108 @@ void window_rej_edge(Env& env) {
   CHECK(judged.size() == 5, "only %zu of the 5 report cycles were placed", judged.size());
 }
 
+// =============================================================================
+// P_NOM halved in OFF while the phases of a locked block have valleys queued
+// =============================================================================
+
+// The module runs the last NPH of 32 phases (PHASE_CFG.BASE = 32 - NPH) at
+// P_NOM = 320 cycles and is locked. CTRL.EN is cleared, and P_NOM = 160 cycles
+// (the least legal value, section 16) is written at once with FRAME = 32, so
+// that a local frame keeps the master's length. The new word applies from the
+// next reference commit point (section 7.1), and every plan made while the block
+// is not locked places the phases at their targets at once (section 8.1), so
+// the last phase's next valley comes a few cycles after the one queued at 31/32
+// of the old period. The clearing write is swept over one old period. Expected:
+// no design assertion fails, the gates are forced off in OFF, and after a new
+// lock every gate edge is the model's.
+void pnom_shrink_off(Env& env) {
+  Scenario s;
+  s.period_cycles = 320;
+  s.n_active = 32;
+  Bench b(env, s);
+  b.create();
+  b.hook();
+  Dut& d = *b.dut;
+  const int64_t fw = d.fine_w;
+  const uint32_t all_legs = (1u << d.nleg) - 1;
+  const unsigned steps = 8;
+
+  // Gates of every leg off in every cycle of a span
+  int64_t off_from = -1, off_to = -1;
+  unsigned off_bad = 0;
+  d.per_cycle.push_back([&](Dut& x) {
+    const int64_t c = x.coarse();
+    if (c < off_from || c >= off_to) return;
+    if (x.strobe != all_legs || x.level != 0) {
+      if (++off_bad <= 3) {
+        report.fail("cycle %lld in OFF: expected every leg forced off (strobe 0x%x, level 0), seen strobe 0x%x level "
+                    "0x%x",
+                    static_cast<long long>(c), all_legs, x.strobe, x.level);
+      }
+    }
+  });
+
+  for (unsigned step = 0; step < steps; ++step) {
+    const unsigned fails_before = env.assertion_failures();
+    b.start();
+    program_period(env, d, 320);
+    env.write(d, reg::kPhaseCfg, (32 - d.nph) | 0x100);
+    env.run_cycles(d, 16 * 480 + 16 * 320);
+    b.enable();
+    if (b.wait_lock(400) < 0) {
+      report.fail("step %u: no lock at P_NOM = 320 cycles", step);
+      return;
+    }
+    b.run_frames(2);
+    const uint32_t n = (b.status() >> 8) & 0x3F;
+    CHECK(n == 32, "step %u: STATUS.N reads %u before the change, expected 32", step, n);
+
+    // Clearing write at a point of the period after the next reference valley
+    const BlockModel& m = *d.model;
+    const int64_t valley = (m.valleys().back().z_int >> fw) + 320;
+    const int64_t at = valley + static_cast<int64_t>(step) * 320 / steps;
+    env.run_until([&] { return d.coarse() >= at - 2; }, static_cast<int64_t>(4 * b.period_fs()));
+    auto clear = d.apb(true, reg::kCtrl, 0);
+    env.write(d, reg::kPNomInt, 160u << fw);
+    const int64_t a = clear->cycle;
+    env.write(d, reg::kFrame, 32);
+    program_period(env, d, 160);
+    off_from = a + 8;
+    off_to = 1LL << 62;
+
+    // Two whole local frames at the new period before the next enable
+    env.run_cycles(d, 5120 + 2 * 32 * 160);
+    const unsigned fails_off = env.assertion_failures() - fails_before;
+    report.info("step %u: CTRL.EN cleared in cycle %lld, about %lld cycles after a reference valley; %u design assertion "
+                "failures",
+                step, static_cast<long long>(a), static_cast<long long>(at - valley), fails_off);
+    CHECK(fails_off == 0,
+          "step %u: P_NOM_INT = 160 cycles written in cycle %lld, CTRL.EN cleared in %lld: expected no design "
+          "assertion failure, seen %u",
+          step, static_cast<long long>(a + 2), static_cast<long long>(a), fails_off);
+    off_from = off_to = -1;
+
+    // A new lock with every gate edge against the model
+    b.enable();
+    const double lock = b.wait_lock(800);
+    if (lock < 0) {
+      report.fail("step %u: no lock at P_NOM = 160 cycles after the change", step);
+      return;
+    }
+    b.run_frames(2);
+    const int64_t from = b.fine_now();
+    env.run_cycles(d, 16 * 160);
+    unsigned compared = 0;
+    const unsigned bad = b.check_pulses(from, b.fine_now(), &compared);
+    CHECK(bad == 0 && compared > 0, "step %u: %u of %u gate edges after the new lock differ from the model", step,
+          bad, compared);
+    report.info("step %u: relocked %.0f master periods after the enable, %u gate edges compared", step, lock, compared);
+  }
+  CHECK(off_bad == 0, "%u cycles in OFF with a leg not forced off", off_bad);
+}
+
 Register r1("window_rej_edge", window_rej_edge);
+Register r2("pnom_shrink_off", pnom_shrink_off);
 
 }  // namespace
 
