@@ -270,8 +270,295 @@ void pnom_shrink_off(Env& env) {
   CHECK(off_bad == 0, "%u cycles in OFF with a leg not forced off", off_bad);
 }
 
+// =============================================================================
+// PHASE_CFG.BASE written while the gates run
+// =============================================================================
+
+// Valley offset and pulse width of one phase in one reference period
+struct PhaseMark {
+  int64_t off = 0;
+  int64_t width = -1;
+  int64_t v = 0;
+};
+
+struct RefPeriod {
+  int64_t index = 0;
+  int64_t z = 0;  // int(Z(k)), fine time
+  int64_t t = 0;  // int(P(k))
+};
+
+// Every phase in sawtooth mode turns its high side on DT_H after its valley
+// and off at the end of the pulse (section 10.1), so the gate ports alone give
+// the valley and the width of every period that runs. Periods are those of
+// the model's reference carrier from the valley record first_record on.
+std::map<int64_t, std::map<unsigned, PhaseMark>> measure_periods(const Dut& d, size_t first_record, int64_t from,
+                                                                 int64_t to, std::vector<RefPeriod>& ref) {
+  const BlockModel& m = *d.model;
+  const int64_t dt_h = int64_t{16} << d.fine_w;
+  ref.clear();
+  for (size_t r = first_record; r < m.valleys().size(); ++r) {
+    const ValleyRecord& v = m.valleys()[r];
+    ref.push_back({v.index, v.z_int, static_cast<int64_t>(v.period >> 24)});
+  }
+  std::map<int64_t, std::map<unsigned, PhaseMark>> out;
+  for (unsigned i = 0; i < d.nph; ++i) {
+    const auto& high = d.legs[2 * i];
+    for (size_t e = 0; e < high.size(); ++e) {
+      const GateEdge& g = high[e];
+      if (g.epoch != d.epoch() || !g.level || g.fine_t < from || g.fine_t >= to) continue;
+      PhaseMark mark;
+      mark.v = g.fine_t - dt_h;
+      if (e + 1 < high.size() && high[e + 1].epoch == d.epoch() && !high[e + 1].level) {
+        mark.width = high[e + 1].fine_t - mark.v;
+      }
+      auto it = std::upper_bound(ref.begin(), ref.end(), mark.v,
+                                 [](int64_t v, const RefPeriod& p) { return v < p.z; });
+      if (it == ref.begin()) continue;
+      --it;
+      mark.off = mark.v - it->z;
+      out[it->index][i] = mark;
+    }
+  }
+  return out;
+}
+
+struct BaseFigures {
+  unsigned periods = 0;
+  unsigned pulses = 0;
+  int64_t min_gap = INT64_MAX;  // closest two running valleys of one period, fine steps
+  int64_t max_step = 0;         // largest offset change of a phase between two periods
+  int64_t worst_width = 0;      // fine steps from the commanded width
+  int64_t min_low = INT64_MAX;  // shortest low-side on-time
+  unsigned bad = 0;
+};
+
+// Requirement-level checks of the periods from a BASE write on: running
+// valleys keep their order and never meet, each offset moves by at most
+// T >> 6 per period (section 8.3), every pulse is within one fine step of its
+// command and every on-time at least MINP (section 10.2), and in the last
+// periods every phase with g < N runs at round(g·T/N) and no other runs.
+void check_base_change(const char* tag, Bench& b, size_t first_record, int64_t from, int64_t to, unsigned base,
+                       unsigned n, BaseFigures& fig) {
+  Dut& d = *b.dut;
+  std::vector<RefPeriod> ref;
+  const auto per = measure_periods(d, first_record, from, to, ref);
+  std::map<int64_t, int64_t> t_of;
+  for (const RefPeriod& r : ref) t_of[r.index] = r.t;
+  const int64_t minp = int64_t{4} << d.fine_w;
+  auto fail = [&](const char* fmt, auto... args) {
+    ++fig.bad;
+    if (fig.bad <= 12) report.fail(fmt, args...);
+  };
+
+  int64_t last_k = per.empty() ? 0 : per.rbegin()->first;
+  for (auto it = per.begin(); it != per.end(); ++it) {
+    const int64_t k = it->first;
+    const auto& now = it->second;
+    if (!t_of.count(k)) continue;
+    const int64_t t = t_of[k];
+    ++fig.periods;
+
+    // Offsets inside the period, distinct and in order
+    std::vector<std::pair<int64_t, unsigned>> order;
+    for (const auto& e : now) {
+      order.push_back({e.second.off, e.first});
+      if (e.second.off < 0 || e.second.off >= t) {
+        fail("%s: phase %u in period %lld at offset %lld, expected 0 <= offset < T = %lld", tag, e.first,
+             static_cast<long long>(k), static_cast<long long>(e.second.off), static_cast<long long>(t));
+      }
+    }
+    std::sort(order.begin(), order.end());
+    for (size_t x = 1; x < order.size(); ++x) {
+      const int64_t gap = order[x].first - order[x - 1].first;
+      fig.min_gap = std::min(fig.min_gap, gap);
+      if (gap <= 0) {
+        fail("%s: phases %u and %u share the valley offset %lld in period %lld, expected distinct valleys", tag,
+             order[x - 1].second, order[x].second, static_cast<long long>(order[x].first),
+             static_cast<long long>(k));
+      }
+    }
+
+    // Pulse widths of the period's own T
+    const int64_t want = (int64_t{0x8000} * t + 32768) >> 16;
+    for (const auto& e : now) {
+      if (e.second.width < 0 || e.second.v >= to - 2 * t) continue;
+      ++fig.pulses;
+      const int64_t err = e.second.width - want;
+      fig.worst_width = std::max<int64_t>(fig.worst_width, std::llabs(err));
+      if (std::llabs(err) > 1) {
+        fail("%s: phase %u in period %lld: pulse %lld fine steps wide, expected %lld within one fine step", tag,
+             e.first, static_cast<long long>(k), static_cast<long long>(e.second.width),
+             static_cast<long long>(want));
+      }
+    }
+
+    // Slew and order against the previous period
+    auto prev_it = per.find(k - 1);
+    if (prev_it == per.end() || !t_of.count(k - 1)) continue;
+    const auto& prev = prev_it->second;
+    const int64_t slew = t_of[k - 1] >> 6;
+    for (const auto& e : now) {
+      auto p = prev.find(e.first);
+      if (p == prev.end()) continue;
+      const int64_t step = std::llabs(e.second.off - p->second.off);
+      fig.max_step = std::max(fig.max_step, step);
+      if (step > slew) {
+        fail("%s: phase %u moves from offset %lld in period %lld to %lld, expected at most T >> 6 = %lld", tag,
+             e.first, static_cast<long long>(p->second.off), static_cast<long long>(k - 1),
+             static_cast<long long>(e.second.off), static_cast<long long>(slew));
+      }
+      for (const auto& o : now) {
+        auto q = prev.find(o.first);
+        if (o.first <= e.first || q == prev.end()) continue;
+        const bool before = p->second.off < q->second.off;
+        const bool after = e.second.off < o.second.off;
+        if (before != after) {
+          fail("%s: phases %u and %u cross between periods %lld and %lld (offsets %lld, %lld then %lld, %lld), "
+               "expected their order kept",
+               tag, e.first, o.first, static_cast<long long>(k - 1), static_cast<long long>(k),
+               static_cast<long long>(p->second.off), static_cast<long long>(q->second.off),
+               static_cast<long long>(e.second.off), static_cast<long long>(o.second.off));
+        }
+      }
+    }
+  }
+
+  // Final placement over the last four periods measured
+  for (int64_t k = last_k - 4; k < last_k; ++k) {
+    auto it = per.find(k);
+    if (it == per.end() || !t_of.count(k - 1)) {
+      fail("%s: no phase runs in period %lld near the end", tag, static_cast<long long>(k));
+      continue;
+    }
+    const int64_t t = t_of[k - 1];
+    for (unsigned i = 0; i < d.nph; ++i) {
+      const unsigned g = base + i;
+      const bool runs = it->second.count(i) != 0;
+      if (g >= n) {
+        if (runs) fail("%s: phase %u (g = %u, N = %u) runs in period %lld, expected stopped", tag, i, g, n,
+                       static_cast<long long>(k));
+        continue;
+      }
+      if (!runs) {
+        fail("%s: phase %u (g = %u, N = %u) does not run in period %lld, expected at its target", tag, i, g, n,
+             static_cast<long long>(k));
+        continue;
+      }
+      const int64_t off = it->second.at(i).off;
+      const double target = static_cast<double>(g) * static_cast<double>(t) / n;
+      if (std::fabs(static_cast<double>(off) - target) > 1.0) {
+        fail("%s: phase %u (g = %u) at offset %lld in period %lld, expected g·T/N = %.1f", tag, i, g,
+             static_cast<long long>(off), static_cast<long long>(k), target);
+      }
+    }
+  }
+
+  // On-times of both legs and complementary legs never on together
+  for (unsigned l = 0; l < d.nleg; ++l) {
+    int64_t on = -1;
+    for (const GateEdge& g : d.legs[l]) {
+      if (g.epoch != d.epoch()) continue;
+      if (g.level) {
+        on = g.fine_t;
+      } else if (on >= from && g.fine_t < to) {
+        if (l & 1u) fig.min_low = std::min(fig.min_low, g.fine_t - on);
+        if (g.fine_t - on < minp) {
+          fail("%s: leg %u on for %lld fine steps from fine %lld, expected at least MINP = %lld", tag, l,
+               static_cast<long long>(g.fine_t - on), static_cast<long long>(on), static_cast<long long>(minp));
+        }
+        on = -1;
+      }
+    }
+  }
+  const unsigned overlaps = b.check_overlap(d.fine_to_fs(from), d.fine_to_fs(to));
+  if (overlaps) fail("%s: %u turn-ons while the complementary leg is on", tag, overlaps);
+}
+
+struct BaseCase {
+  const char* name;
+  bool from_high;  // BASE from n - 1 to 0, else from 0 to n - 1
+  bool respread;   // N doubles by command and BASE is written 8 periods into the re-spread
+};
+
+// One module with all phases in sawtooth mode at 50 % duty, locked with the
+// gates on. N is NPH (2 at NPH = 1), so BASE = N - 1 runs local phase 0 alone
+// at (N - 1)/N of T, and BASE = 0 runs every phase. A BASE write is legal at
+// any time and applies from the next plan (section 15 of the specification).
+void base_case(Env& env, Bench& b, const BaseCase& c) {
+  Dut& d = *b.dut;
+  const BlockModel& m = *d.model;
+  const unsigned n = std::max(d.nph, 2u);
+  const unsigned base_from = c.from_high ? n - 1 : 0;
+  const unsigned base_to = c.from_high ? 0 : n - 1;
+  const uint32_t modes = ((1u << d.nph) - 1) << 8;
+  const unsigned fails0 = env.assertion_failures();
+
+  // Phase-count command to 2·N at master frame frame_s, carried by the two frames before it
+  unsigned frame_s = ~0u;
+  b.master->n_active = n;
+  b.hook([&](unsigned j, FramePlan& p) {
+    if (j >= frame_s) p.frame.n_active = 2 * n;
+    if (j < frame_s && j + 2 >= frame_s) {
+      p.frame.cmd_valid = true;
+      p.frame.cmd_n_new = 2 * n;
+      p.frame.cmd_apply_seq = (b.master->seq0 + frame_s) & 0xFF;
+    }
+  });
+
+  b.start();
+  const size_t first_record = m.valleys().size();
+  env.write(d, reg::kPhaseCfg, base_from | modes);
+  b.enable();
+  if (b.wait_lock(400) < 0) {
+    report.fail("%s: no lock", c.name);
+    b.link->hook = nullptr;
+    return;
+  }
+  b.run_frames(2);
+  const int64_t from = b.fine_now();
+  unsigned n_final = n;
+  if (c.respread) {
+    frame_s = b.link->next_frame + 2;
+    n_final = 2 * n;
+    const double write_fs = b.master->frame_zero_fs(frame_s) + b.link->delay_fs + 8.5 * b.period_fs();
+    env.run_until([&] { return static_cast<double>(env.now_fs()) >= write_fs; }, 4 * kUs * 1000);
+  } else {
+    env.run_cycles(d, 4 * 480);
+  }
+  const int64_t write_cycle = d.coarse();
+  env.write(d, reg::kPhaseCfg, base_to | modes);
+  env.run_cycles(d, 110 * 480);
+  const int64_t to = b.fine_now();
+  b.link->hook = nullptr;
+
+  BaseFigures fig;
+  check_base_change(c.name, b, first_record, from, to, base_to, n_final, fig);
+  const unsigned fails = env.assertion_failures() - fails0;
+  CHECK(fails == 0, "%s: expected no design assertion failure, seen %u", c.name, fails);
+  if (fails0 + fails > 20) report.info("%s: the harness switched design assertions off after 20 failures", c.name);
+  report.info("%s: BASE %u to %u in cycle %lld at N = %u: %u periods, %u pulses, closest valleys %lld fine steps, "
+              "largest step %lld, worst width %lld, shortest low side %lld, %u faults, %u assertion failures",
+              c.name, base_from, base_to, static_cast<long long>(write_cycle), n_final, fig.periods, fig.pulses,
+              static_cast<long long>(fig.min_gap == INT64_MAX ? -1 : fig.min_gap),
+              static_cast<long long>(fig.max_step), static_cast<long long>(fig.worst_width),
+              static_cast<long long>(fig.min_low == INT64_MAX ? -1 : fig.min_low), fig.bad, fails);
+}
+
+// Each case from reset. Only the invariants of the requirements are checked,
+// so that every planner rule that keeps them passes. The harness stops
+// counting assertion failures after 20, so the case of the fault comes last.
+void base_write_running(Env& env) {
+  Scenario s;
+  s.jitter_ps = 0;
+  Bench b(env, s);
+  b.create();
+  const BaseCase cases[] = {{"base_up", false, false}, {"base_down_respread", true, true}, {"base_down", true, false}};
+  for (const BaseCase& c : cases) base_case(env, b, c);
+}
+
 Register r1("window_rej_edge", window_rej_edge);
 Register r2("pnom_shrink_off", pnom_shrink_off);
+Register r3("base_write_running", base_write_running);
 
 }  // namespace
 
