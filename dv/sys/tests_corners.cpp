@@ -526,6 +526,11 @@ void base_case(Env& env, Bench& b, const BaseCase& c) {
     env.run_cycles(d, 4 * 480);
   }
   const int64_t write_cycle = d.coarse();
+  if (c.respread) {
+    const bool spreading = !m.respreads().empty() && m.respreads().back().n_new == 2 * n &&
+                           m.respreads().back().k_start > m.valleys().back().index;
+    CHECK(spreading, "%s: the model is not in the re-spread from N = %u to %u at the BASE write", c.name, n, 2 * n);
+  }
   env.write(d, reg::kPhaseCfg, base_to | modes);
   env.run_cycles(d, 110 * 480);
   const int64_t to = b.fine_now();
