@@ -305,6 +305,22 @@ chain of modules. They are listed below with the targets they measure.
                        past: the dropped periods produce no edges, every step falls
                        while the gates are forced off, and the edges after the new
                        lock match the model
+   window_rej_edge     ACQUIRE after the frequency step at 2 MHz, M = 9, and one extra
+                       CRC-valid SYNC frame far from every prediction, reported 3, 2,
+                       1, 0 and -1 cycles before the next window opens: no WIN_REJ and
+                       no WINREJ_CNT count before the opening cycle, WIN_REJ and one
+                       count from it on
+   pnom_shrink_off     BASE = 32 - NPH at N = 32, locked at P_NOM = 320 cycles, then
+                       CTRL.EN cleared and P_NOM = 160 cycles written, the clearing
+                       write swept over one period in 8 steps: no design assertion
+                       failure, every leg forced off in OFF, and every edge after
+                       the new lock against the model
+   base_write_running  BASE written while the gates run in sawtooth mode, N - 1 to 0,
+                       0 to N - 1, and N - 1 to 0 during a re-spread to 2N: running
+                       valleys distinct and in order, offset steps at most T >> 6,
+                       pulses within one fine step of the command, on-times at least
+                       MINP, no overlap, no design assertion failure, and every phase
+                       with g < N at round(g·T/N) at the end
    ==================  ================================================================
 
 Most tests compare a module's registers with the reference model after each
