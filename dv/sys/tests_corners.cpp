@@ -17,7 +17,7 @@ constexpr int64_t kGuardReset = 96;
 constexpr int64_t kSyncReport = int64_t{kSyncBits} * kBitCycles;  // n + 12·B (section 4.3)
 constexpr uint32_t kWinRejBit = 1u << kEvWinRej;
 
-// Fine time of the middle of a module's cycle, far from every sampling instant
+// Time of the middle of a module's cycle in fs, far from every sampling instant
 int64_t mid_cycle_fs(const Dut& d, int64_t cycle) {
   return d.edge_fs(d.origin() + cycle) + static_cast<int64_t>(d.cycle_fs() / 2);
 }
