@@ -24,6 +24,7 @@ tests_soak.cpp
 tests_regs.cpp
 tests_period.cpp
 tests_cal_timing.cpp
+tests_corners.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp

@@ -137,6 +137,16 @@ void AccessPlan::poll(Dut& x) {
   while (next_ < list_.size() && list_[next_].predicted) ++next_;
 }
 
+void program_period(Env& env, Dut& d, double period_cycles) {
+  const uint32_t p_nom = static_cast<uint32_t>(period_cycles) << d.fine_w;
+  int shift = 0;
+  while (std::ldexp(1.0, 18 + shift + 1) / p_nom < 262143.0) ++shift;
+  const uint32_t recip = static_cast<uint32_t>(std::lround(std::ldexp(1.0, 18 + shift) / p_nom));
+  env.write(d, reg::kPNomFrac, 0);
+  env.write(d, reg::kPNomInt, p_nom);
+  env.write(d, reg::kRecip, (static_cast<uint32_t>(shift) << 24) | recip);
+}
+
 double Bench::wait_lock(double limit_periods) {
   const int64_t start = env.now_fs();
   const int64_t limit = static_cast<int64_t>(limit_periods * period_fs());

@@ -149,6 +149,9 @@ class AccessPlan {
   size_t next_ = 0;
 };
 
+// P_NOM and RECIP for a carrier of period_cycles
+void program_period(Env& env, Dut& d, double period_cycles);
+
 // Master sequence of the frame in force at a time, on a link
 unsigned master_seq_at(const Master& master, const MasterLink& link, double t_fs);
 
