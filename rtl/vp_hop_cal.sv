@@ -13,6 +13,7 @@ module vp_hop_cal
 
     // Configuration, loop state and time base
     input cfg_t               cfg_i,
+    input logic               cal_go_i,
     input logic               freq_settled_i,
     input logic signed [17:0] freq_est_i,
     input coarse_t            coarse_i,
@@ -178,7 +179,7 @@ module vp_hop_cal
   assign repeat_run = req_q.ended && !req_q.have_good && (cfg_i.hop_default == '0) &&
       (req_q.backoff == '0);
   assign start = (req_q.state == CAL_IDLE) &&
-      (cfg_i.cal_start || (freq_settled_i && !req_q.auto_done) || repeat_run);
+      (cfg_i.cal_start || (cal_go_i && !req_q.auto_done) || repeat_run);
 
   // Response checks
   assign resp_seen = (req_q.state == CAL_WAIT) && (timer_q != '0) && dn_done_i;
@@ -239,7 +240,7 @@ module vp_hop_cal
     req_d           = req_q;
     req_d.ev_done   = 1'b0;
     req_d.ev_fail   = 1'b0;
-    req_d.auto_done = req_q.auto_done || freq_settled_i;
+    req_d.auto_done = req_q.auto_done || cal_go_i;
     if ((req_q.backoff != '0) && sync_seen) begin
       req_d.backoff = req_q.backoff - 1'b1;
     end
@@ -354,7 +355,7 @@ module vp_hop_cal
 
   // While a response is awaited only the timer runs, so a run that repeats at
   // the end of a chain costs little
-  assign req_gate_en = start || (freq_settled_i && !req_q.auto_done) ||
+  assign req_gate_en = start || (cal_go_i && !req_q.auto_done) ||
       ((req_q.backoff != '0) && sync_seen) ||
       !(req_q.state inside {CAL_IDLE, CAL_LAUNCH, CAL_WAIT}) || cal_launch_i ||
       ((req_q.state == CAL_WAIT) && (dn_done_i || (timer_q == '0))) || req_q.ev_done ||
