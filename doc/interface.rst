@@ -1123,8 +1123,14 @@ set in that frame. After a good response the next request is ready at once.
 Every SYNC frame forwarded while a run is in progress, in the cycle before
 its launch, carries CAL_FOLLOWS, so the downstream receiver stays on after it
 (section 5.2) whether a request waits or an exchange is in flight. A request
-that waits when a SYNC frame is forwarded follows it. The exchange tag is an
-8-bit count that advances by one for every request, repeats included.
+that waits in the cycle before the launch of a SYNC frame follows that frame,
+also when it begins to wait in that cycle. The first request of a run waits
+from the first cycle in which CAL_BUSY is set, and a repeated request from the
+cycle after the one in which its exchange ends. For a SYNC frame reported in
+cycle r, the request of a START that takes effect in r + 21, or the repeat of
+an exchange that ends in r + 21, therefore follows that frame, and one of
+cycle r + 22 follows the next. The exchange tag is an 8-bit count that
+advances by one for every request, repeats included.
 
 A ready request is launched at the first edge at which three conditions hold:
 ``dn_tx_o`` is idle with its minimum gap passed, no SYNC frame waits to be

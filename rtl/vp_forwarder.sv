@@ -97,6 +97,7 @@ module vp_forwarder
 
   logic                      sync_take;
   logic                      rx_busy_q;
+  logic                      follows;
   logic                      req_send;
   time_t                     res_full;
 
@@ -128,6 +129,11 @@ module vp_forwarder
       rx_busy_q <= rx_busy_i;
     end
   end
+
+  // CAL_FOLLOWS of a SYNC frame, decided in its send cycle, which also releases
+  // every request that waits for a frame, one issued in that cycle included.
+  // The flag and the release then always name the same frame.
+  assign follows = (fwd_q.state == FWD_SEND) && (cal_busy_i || fwd_q.req_pend || cal_req_i);
 
   assign req_send = (fwd_q.state == FWD_IDLE) && fwd_q.req_pend && !fwd_q.req_sync && tx_ready &&
       !rx_busy_q;
@@ -208,8 +214,7 @@ module vp_forwarder
       end
 
       FWD_SEND: begin
-        fwd_d.state    = FWD_IDLE;
-        fwd_d.req_sync = 1'b0;
+        fwd_d.state = FWD_IDLE;
       end
 
       default: begin
@@ -229,6 +234,9 @@ module vp_forwarder
       fwd_d.req_pend = 1'b1;
       fwd_d.req_sync = cal_req_sync_i;
       fwd_d.req_tag  = cal_req_tag_i;
+    end
+    if (follows) begin
+      fwd_d.req_sync = 1'b0;
     end
   end
 
@@ -273,7 +281,7 @@ module vp_forwarder
     if (fwd_q.state == FWD_SEND) begin
       tx_frame             = fwd_q.frame;
       tx_frame.corr_valid  = fwd_q.frame.corr_valid && fwd_q.hop_valid;
-      tx_frame.cal_follows = fwd_q.req_pend || cal_busy_i;
+      tx_frame.cal_follows = follows;
       tx_frame.corr        = fwd_q.corr;
     end else begin
       tx_frame.ftype = FT_CAL_REQ;
@@ -366,6 +374,11 @@ module vp_forwarder
   `VP_ASSERT(RequestAfterSync_A, req_send |-> !sync_take && (fwd_q.state == FWD_IDLE), clk_i,
              rst_ni)
   `VP_ASSERT(LaunchOwner_A, tx_launch |-> sync_fly_q != fwd_q.req_fly, clk_i, rst_ni)
+  `VP_ASSERT(FlaggedForRequest_A,
+             (fwd_q.state == FWD_SEND) && (fwd_q.req_pend || cal_req_i) |-> tx_frame.cal_follows,
+             clk_i, rst_ni)
+  `VP_ASSERT(NoWaitAfterSend_A, (fwd_q.state == FWD_SEND) |=> !(fwd_q.req_pend && fwd_q.req_sync),
+             clk_i, rst_ni)
   `VP_ASSERT(GateHolds_A, !gate_en |-> fwd_d == fwd_q, clk_i, rst_ni)
   `VP_COVER(SyncForwarded_C, (fwd_q.state == FWD_SEND), clk_i, rst_ni)
   `VP_COVER(SyncFlagged_C, (fwd_q.state == FWD_SEND) && fwd_q.req_pend, clk_i, rst_ni)
