@@ -621,6 +621,7 @@ module vp_hop_cal
   logic        exch_open;
   logic        turn_fits;
   logic        req_seen;
+  logic        run_goes_on;
   time_t       turn_q;
   time_t       launch_time_q;
   logic  [7:0] since_good_q;
@@ -650,6 +651,9 @@ module vp_hop_cal
   assign exch_open = req_q.state inside {CAL_ISSUE, CAL_LAUNCH, CAL_WAIT, CAL_RTT, CAL_TAKE};
   assign turn_fits = (turn_full[TIME_W-1:TURN_W] == '0);
   assign req_seen = up_done_i && up_result_i.crc_ok && (up_result_i.frame.ftype == FT_CAL_REQ);
+
+  // A run in progress stays busy or ends with its own event
+  assign run_goes_on = cal_busy_o || req_q.ev_done || req_q.ev_fail;
 `endif
 
   `VP_ASSERT_KNOWN(UpTxKnown_A, up_tx_o, clk_i, rst_ni)
@@ -674,7 +678,8 @@ module vp_hop_cal
   `VP_ASSERT(DoneKeepsGood_A, cal_done_o |=> cal_done_o, clk_i, rst_ni)
   `VP_ASSERT(EndedHolds_A, req_q.ended |=> req_q.ended, clk_i, rst_ni)
   `VP_ASSERT(CompleteHolds_A, req_q.have_good |=> cal_valid_o, clk_i, rst_ni)
-  `VP_ASSERT(StartIgnoredWhileBusy_A, cal_busy_o && cfg_i.cal_start |=> cal_busy_o, clk_i, rst_ni)
+  `VP_ASSERT(StartIgnoredWhileBusy_A, cal_busy_o && cfg_i.cal_start |-> !start ##1 run_goes_on,
+             clk_i, rst_ni)
   `VP_ASSERT(SendWhenReady_A, tx_send |-> tx_ready, clk_i, rst_ni)
   `VP_ASSERT(ReadyHeld_A, (rsp_q.state == RSP_MUL) |-> tx_ready, clk_i, rst_ni)
   `VP_ASSERT(ResponderFirst_A, (rsp_q.state == RSP_WAIT) && tx_ready |-> rsp_mt_rsp_i.grant, clk_i,
