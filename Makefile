@@ -103,8 +103,14 @@ $(BUILD)/sys/Vsys: FORCE
 # Elaboration check
 # =============================================================================
 
+# Elaborated design read for the check that the ports listed in
+# dv/scripts/output_flops.ys come straight from flops
+OUTPUT_FLOPS_READ := read_slang -DSYNTHESIS -DVP_NPH=$(NPH) -DVP_FINE_W=$(FINE_W) -Irtl \
+                     -F $(RTL_F) --top vp_top
+
 elab-one:
 	$(ELAB_CMD) -DVP_NPH=$(NPH) -DVP_FINE_W=$(FINE_W)
+	yosys -q -p '$(OUTPUT_FLOPS_READ); script dv/scripts/output_flops.ys'
 
 # =============================================================================
 # Protocol models (outside CI)

@@ -85,6 +85,10 @@ the fault synchronizers, which run free.
 
 All ports are synchronous to ``clk_i`` except ``rst_ni``, ``up_rx_i``,
 ``dn_rx_i`` and ``fault_i``. Port widths scale with NPH and FINE_W as listed.
+The receiver enables, the line outputs, ``irq_o`` and the gate ports are
+driven straight from flops, so they do not glitch between clock edges. The
+front ends, the link and an interrupt controller on another clock act on these
+levels at any time.
 
 .. table:: Top-level ports of vp_top
 

@@ -111,6 +111,7 @@ module vp_hop_cal
   typedef struct packed {
     cal_state_e           state;
     logic                 busy;
+    logic                 rx_en;
     logic                 auto_done;
     logic                 issue_sync;
     seq_t                 tag;
@@ -348,6 +349,10 @@ module vp_hop_cal
       end
       req_d.exch = req_q.exch;
     end
+
+    // The front end acts on its enable at any time, so the port comes straight
+    // from a flop, loaded with the next state
+    req_d.rx_en = (req_d.state == CAL_WAIT);
   end
 
   localparam int unsigned REQ_DATA_FLOPS = COARSE_W + TIME_W + RTT_W + CORR_W + SUM_RTT_W + SUM_TURN_W +
@@ -407,7 +412,7 @@ module vp_hop_cal
   assign cal_req_o      = (req_q.state == CAL_ISSUE);
   assign cal_req_sync_o = req_q.issue_sync;
   assign cal_req_tag_o  = req_q.tag;
-  assign dn_rx_en_o     = (req_q.state == CAL_WAIT);
+  assign dn_rx_en_o     = req_q.rx_en;
   assign hop_delay_o    = req_q.have_good ? req_q.hop_good : cfg_i.hop_default;
   assign cal_valid_o    = req_q.have_good || (cfg_i.hop_default != '0);
   assign cal_busy_o     = req_q.busy;
@@ -665,6 +670,7 @@ module vp_hop_cal
   `VP_ASSERT_KNOWN(EventsKnown_A, events_o, clk_i, rst_ni)
   `VP_ASSERT(CalStateLegal_A, cal_state_legal, clk_i, rst_ni)
   `VP_ASSERT(BusyMatchesState_A, cal_busy_o == (req_q.state != CAL_IDLE), clk_i, rst_ni)
+  `VP_ASSERT(RxEnMatchesState_A, dn_rx_en_o == (req_q.state == CAL_WAIT), clk_i, rst_ni)
   `VP_ASSERT(RequestPulse_A, cal_req_o |=> !cal_req_o, clk_i, rst_ni)
   `VP_ASSERT(LaunchAwaited_A, cal_launch_i |-> req_q.state == CAL_LAUNCH, clk_i, rst_ni)
   `VP_ASSERT(OneOutcome_A, !(req_q.ev_done && req_q.ev_fail), clk_i, rst_ni)
