@@ -85,6 +85,10 @@ the fault synchronizers, which run free.
 
 All ports are synchronous to ``clk_i`` except ``rst_ni``, ``up_rx_i``,
 ``dn_rx_i`` and ``fault_i``. Port widths scale with NPH and FINE_W as listed.
+The receiver enables, the line outputs, ``irq_o`` and the gate ports are
+driven straight from flops, so they do not glitch between clock edges. The
+front ends, the link and an interrupt controller on another clock act on these
+levels at any time.
 
 .. table:: Top-level ports of vp_top
 
@@ -1182,8 +1186,14 @@ is ready in cycle R + 4.
 Every SYNC frame forwarded while a run is in progress, in the cycle before
 its launch, carries CAL_FOLLOWS, so the downstream receiver stays on after it
 (section 5.2) whether a request waits or an exchange is in flight. A request
-that waits when a SYNC frame is forwarded follows it. The exchange tag is an
-8-bit count that advances by one for every request, repeats included.
+that waits in the cycle before the launch of a SYNC frame follows that frame,
+also when it begins to wait in that cycle. The first request of a run waits
+from the first cycle in which CAL_BUSY is set, and a repeated request from the
+cycle after the one in which its exchange ends. For a SYNC frame reported in
+cycle r, the request of a START that takes effect in r + 21, or the repeat of
+an exchange that ends in r + 21, therefore follows that frame, and one of
+cycle r + 22 follows the next. The exchange tag is an 8-bit count that
+advances by one for every request, repeats included.
 
 A ready request is launched at the first edge at which three conditions hold:
 ``dn_tx_o`` is idle with its minimum gap passed, no SYNC frame waits to be

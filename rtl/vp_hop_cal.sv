@@ -13,6 +13,7 @@ module vp_hop_cal
 
     // Configuration, loop state and time base
     input cfg_t               cfg_i,
+    input logic               cal_go_i,
     input logic               freq_settled_i,
     input logic signed [17:0] freq_est_i,
     input coarse_t            coarse_i,
@@ -110,6 +111,7 @@ module vp_hop_cal
   typedef struct packed {
     cal_state_e           state;
     logic                 busy;
+    logic                 rx_en;
     logic                 auto_done;
     logic                 issue_sync;
     seq_t                 tag;
@@ -178,7 +180,7 @@ module vp_hop_cal
   assign repeat_run = req_q.ended && !req_q.have_good && (cfg_i.hop_default == '0) &&
       (req_q.backoff == '0);
   assign start = (req_q.state == CAL_IDLE) &&
-      (cfg_i.cal_start || (freq_settled_i && !req_q.auto_done) || repeat_run);
+      (cfg_i.cal_start || (cal_go_i && !req_q.auto_done) || repeat_run);
 
   // Response checks
   assign resp_seen = (req_q.state == CAL_WAIT) && (timer_q != '0) && dn_done_i;
@@ -239,7 +241,7 @@ module vp_hop_cal
     req_d           = req_q;
     req_d.ev_done   = 1'b0;
     req_d.ev_fail   = 1'b0;
-    req_d.auto_done = req_q.auto_done || freq_settled_i;
+    req_d.auto_done = req_q.auto_done || cal_go_i;
     if ((req_q.backoff != '0) && sync_seen) begin
       req_d.backoff = req_q.backoff - 1'b1;
     end
@@ -347,6 +349,10 @@ module vp_hop_cal
       end
       req_d.exch = req_q.exch;
     end
+
+    // The front end acts on its enable at any time, so the port comes straight
+    // from a flop, loaded with the next state
+    req_d.rx_en = (req_d.state == CAL_WAIT);
   end
 
   localparam int unsigned REQ_DATA_FLOPS = COARSE_W + TIME_W + RTT_W + CORR_W + SUM_RTT_W + SUM_TURN_W +
@@ -354,7 +360,7 @@ module vp_hop_cal
 
   // While a response is awaited only the timer runs, so a run that repeats at
   // the end of a chain costs little
-  assign req_gate_en = start || (freq_settled_i && !req_q.auto_done) ||
+  assign req_gate_en = start || (cal_go_i && !req_q.auto_done) ||
       ((req_q.backoff != '0) && sync_seen) ||
       !(req_q.state inside {CAL_IDLE, CAL_LAUNCH, CAL_WAIT}) || cal_launch_i ||
       ((req_q.state == CAL_WAIT) && (dn_done_i || (timer_q == '0))) || req_q.ev_done ||
@@ -406,7 +412,7 @@ module vp_hop_cal
   assign cal_req_o      = (req_q.state == CAL_ISSUE);
   assign cal_req_sync_o = req_q.issue_sync;
   assign cal_req_tag_o  = req_q.tag;
-  assign dn_rx_en_o     = (req_q.state == CAL_WAIT);
+  assign dn_rx_en_o     = req_q.rx_en;
   assign hop_delay_o    = req_q.have_good ? req_q.hop_good : cfg_i.hop_default;
   assign cal_valid_o    = req_q.have_good || (cfg_i.hop_default != '0);
   assign cal_busy_o     = req_q.busy;
@@ -620,6 +626,7 @@ module vp_hop_cal
   logic        exch_open;
   logic        turn_fits;
   logic        req_seen;
+  logic        run_goes_on;
   time_t       turn_q;
   time_t       launch_time_q;
   logic  [7:0] since_good_q;
@@ -649,6 +656,9 @@ module vp_hop_cal
   assign exch_open = req_q.state inside {CAL_ISSUE, CAL_LAUNCH, CAL_WAIT, CAL_RTT, CAL_TAKE};
   assign turn_fits = (turn_full[TIME_W-1:TURN_W] == '0);
   assign req_seen = up_done_i && up_result_i.crc_ok && (up_result_i.frame.ftype == FT_CAL_REQ);
+
+  // A run in progress stays busy or ends with its own event
+  assign run_goes_on = cal_busy_o || req_q.ev_done || req_q.ev_fail;
 `endif
 
   `VP_ASSERT_KNOWN(UpTxKnown_A, up_tx_o, clk_i, rst_ni)
@@ -660,6 +670,7 @@ module vp_hop_cal
   `VP_ASSERT_KNOWN(EventsKnown_A, events_o, clk_i, rst_ni)
   `VP_ASSERT(CalStateLegal_A, cal_state_legal, clk_i, rst_ni)
   `VP_ASSERT(BusyMatchesState_A, cal_busy_o == (req_q.state != CAL_IDLE), clk_i, rst_ni)
+  `VP_ASSERT(RxEnMatchesState_A, dn_rx_en_o == (req_q.state == CAL_WAIT), clk_i, rst_ni)
   `VP_ASSERT(RequestPulse_A, cal_req_o |=> !cal_req_o, clk_i, rst_ni)
   `VP_ASSERT(LaunchAwaited_A, cal_launch_i |-> req_q.state == CAL_LAUNCH, clk_i, rst_ni)
   `VP_ASSERT(OneOutcome_A, !(req_q.ev_done && req_q.ev_fail), clk_i, rst_ni)
@@ -673,7 +684,8 @@ module vp_hop_cal
   `VP_ASSERT(DoneKeepsGood_A, cal_done_o |=> cal_done_o, clk_i, rst_ni)
   `VP_ASSERT(EndedHolds_A, req_q.ended |=> req_q.ended, clk_i, rst_ni)
   `VP_ASSERT(CompleteHolds_A, req_q.have_good |=> cal_valid_o, clk_i, rst_ni)
-  `VP_ASSERT(StartIgnoredWhileBusy_A, cal_busy_o && cfg_i.cal_start |=> cal_busy_o, clk_i, rst_ni)
+  `VP_ASSERT(StartIgnoredWhileBusy_A, cal_busy_o && cfg_i.cal_start |-> !start ##1 run_goes_on,
+             clk_i, rst_ni)
   `VP_ASSERT(SendWhenReady_A, tx_send |-> tx_ready, clk_i, rst_ni)
   `VP_ASSERT(ReadyHeld_A, (rsp_q.state == RSP_MUL) |-> tx_ready, clk_i, rst_ni)
   `VP_ASSERT(ResponderFirst_A, (rsp_q.state == RSP_WAIT) && tx_ready |-> rsp_mt_rsp_i.grant, clk_i,
