@@ -322,7 +322,7 @@ size_t next_master_frame(Env& env, const Line& up, int64_t after_fs) {
 // CAL_FOLLOWS. Then the first exchange of a run fails by its time-out a few
 // cycles before or after a SYNC frame's launch L. The repeat of an exchange
 // that fails in L − 2 or earlier follows that frame, and the repeat of one
-// that fails in L + 1 or later follows the next.
+// that fails in L − 1 or later follows the next.
 void cal_follows_start(Env& env) {
   CalBench cb(env);
   Bench& b = *cb.b;
@@ -407,17 +407,21 @@ void cal_follows_start(Env& env) {
   report.figure("follows_request_gap", static_cast<double>(gap_req), "cycles after the SYNC launch");
 
   // A first exchange left unanswered fails in L_q + TIMEOUT + 1, with TIMEOUT
-  // chosen to put that cycle near the launch of the next SYNC frame
+  // chosen to put that cycle near the launch L of the next SYNC frame. The
+  // spacing of the SYNC frames moves by a cycle from frame to frame, so each
+  // try is aimed from the launches of the one before, and tries go on until
+  // every wanted cycle has been hit.
   std::map<int, unsigned> repeats;
   unsigned repeat_bad = 0;
   const int wanted[] = {-4, -3, -2, -1, 0, 1, 2};
-  for (unsigned attempt = 0; attempt < 16; ++attempt) {
+  int64_t aim = spacing - gap_req - 1;  // L − L_q − 1 of the last try
+  for (unsigned attempt = 0; attempt < 40; ++attempt) {
     int target = 99;
     for (int t : wanted) {
       if (!repeats.count(t) && target == 99) target = t;
     }
     if (target == 99) break;
-    const unsigned timeout = static_cast<unsigned>(spacing - gap_req - 1 + target);
+    const unsigned timeout = static_cast<unsigned>(aim + target);
     below.skip = 1;
     const int64_t from = d.coarse();
     env.write(d, reg::kCalCtrl, cal_ctrl(0, 2, timeout, true));
@@ -439,30 +443,34 @@ void cal_follows_start(Env& env) {
           "expected", attempt, static_cast<long long>(last_high - first->launch), timeout + 1);
     const DownFrame* sync_b = below.first(kSync, first->launch);
     if (!sync_b) continue;
+    aim = sync_b->launch - first->launch - 1;
     const DownFrame* sync_c = below.first(kSync, sync_b->launch);
     const int delta = static_cast<int>(fail - sync_b->launch);
     ++repeats[delta];
     const bool after_b = repeat->launch > sync_b->launch && (!sync_c || repeat->launch < sync_c->launch);
     const bool after_c = sync_c && repeat->launch > sync_c->launch;
-    report.info("exchange failed in L %+d: the repeat follows the %s", delta,
+    report.info("exchange failed in L %+d (aimed at L %+d): the repeat follows the %s", delta, target,
                 after_b ? "SYNC frame launched in L" : after_c ? "next SYNC frame" : "no SYNC frame");
+
+    // The repeat waits from the cycle after the failure, so it waits in L − 1
+    // and follows the frame launched in L exactly when the failure is in
+    // L − 2 or earlier (section 12.3)
     const unsigned errors = report.errors;
     CHECK(sync_b->follows, "a SYNC frame launched while an exchange is in flight carries no CAL_FOLLOWS");
     if (delta <= -2) {
-      CHECK(after_b, "the first exchange fails by time-out in L %+d of a SYNC frame's launch L, which carries "
-            "CAL_FOLLOWS = %d, and the repeat %s instead of following that frame",
-            delta, sync_b->follows, after_c ? "follows the next SYNC frame" : "follows no SYNC frame");
-    } else if (delta >= 1) {
-      CHECK(after_c, "the first exchange fails by time-out in L %+d of a SYNC frame's launch L, after it, and the "
-            "repeat %s instead of following the next SYNC frame",
-            delta, after_b ? "follows the frame launched in L" : "follows no SYNC frame");
+      CHECK(after_b, "the first exchange fails by time-out in L %+d of a SYNC frame's launch L, so its repeat "
+            "waits in L - 1, and the repeat %s instead of following that frame (CAL_FOLLOWS = %d)",
+            delta, after_c ? "follows the next SYNC frame" : "follows no SYNC frame", sync_b->follows);
     } else {
-      CHECK(after_b || after_c, "the first exchange fails in L %+d of a SYNC frame's launch L, and the repeat "
-            "follows no SYNC frame", delta);
+      CHECK(after_c, "the first exchange fails by time-out in L %+d of a SYNC frame's launch L, so its repeat "
+            "begins to wait after L - 1, and the repeat %s instead of following the next SYNC frame",
+            delta, after_b ? "follows the frame launched in L" : "follows no SYNC frame");
+      CHECK(!sync_c || sync_c->follows, "the first exchange fails in L %+d, and the next SYNC frame, launched "
+            "while its repeat waits, carries no CAL_FOLLOWS", delta);
     }
     if (report.errors != errors) ++repeat_bad;
   }
-  for (int t : {-3, -2, 1}) {
+  for (int t : wanted) {
     CHECK(repeats.count(t), "no exchange failed in L %+d of a SYNC frame's launch L", t);
   }
   report.figure("follows_repeat_cases", static_cast<double>(repeats.size()), "failure cycles");
