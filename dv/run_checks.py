@@ -32,11 +32,13 @@ DEFAULT = (4, 5)
 
 # Builds of the system testbench besides the default one, with their tests
 SYS_SIDE_BUILDS = {(1, 4): ["lock_cold_m16", "pulses", "cal_sweep",
-                            "range_pulses_100k", "range_pulses_2m", "sawtooth_start"],
+                            "range_pulses_100k", "range_pulses_2m", "sawtooth_start",
+                            "pnom_shrink_off"],
                    (8, 6): ["lock_cold_m16", "pulses", "enabled_flops", "cal_sweep",
                             "respread_8_3", "respread_3_8", "respread_2_16_15",
                             "respread_period", "cmd_holdover", "range_pulses_100k",
-                            "range_pulses_2m", "sawtooth_start"]}
+                            "range_pulses_2m", "sawtooth_start", "pnom_shrink_off",
+                            "base_write_running"]}
 UNIT_SIDE_COMBOS = [(1, 4), (8, 6)]
 PROOF_TIMEOUT = 1500
 
