@@ -14,7 +14,8 @@ only the requirements and the plan. Each worked concrete cases through the
 plan and reported only faults that a failing case shows. A second reading of
 the plan against the requirements added the cases of section 3, the
 protocol model of the chain added those of section 4, and the review of the
-chain redesign those of section 5. The fixes are part of
+chain redesign those of section 5. The faults found by driving the block at
+its ports against the specification are in section 8. The fixes are part of
 the Violet-PWM Interface Specification.
 
 The covering test names a part of a unit testbench (``unit/NAME part``) or a
@@ -458,3 +459,78 @@ below first.
      - not taken yet: every re-step but the threshold one moves by
        e_full − e_last
      - none
+
+8 Port review
+=============
+
+The block was driven at its ports and compared with the requirements and the
+specification. The faults found are listed below. Each fix has a directed
+test that fails on the RTL before the fix.
+
+.. list-table:: Port review
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - F1
+     - PERIOD_INT and PERIOD_FRAC showed the word of the period in progress.
+       A P_NOM write in OFF read back the old word until the next valley, a
+       frequency step's word showed only at its valley, and the first access
+       after reset read 0.
+     - minor
+     - both registers read the staged period word, which resets to P_NOM
+       (sections 7.1 and 13.2)
+     - sys/period_word_status
+   * - F2
+     - A module in LOS, or after a phase step from LOS, answered CAL_REQ with
+       SETTLED set, so the module above calibrated with the turnaround of a
+       module that had lost sync.
+     - serious
+     - SETTLED is FREQ_SETTLED, which LOS clears (section 12.5)
+     - sys/cal_settled_los
+   * - F3
+     - START taking effect in R + 21, or an exchange failing by time-out in
+       R + 21, gave the SYNC frame launched in R + 23 CAL_FOLLOWS, but the
+       request waited for the next frame. The module below held its receiver
+       on for 1,024 cycles for nothing.
+     - minor
+     - CAL_FOLLOWS and the release of a waiting request are decided in one
+       cycle, R + 22 (section 12.3)
+     - sys/cal_follows_start
+   * - F4
+     - A CRC-valid SYNC frame reported in the cycle before its window opened
+       raised WIN_REJ and counted in WINREJ_CNT.
+     - minor
+     - the frame is judged against the window state of its report cycle
+       (section 5.2)
+     - sys/window_rej_edge
+   * - F5
+     - A START ignored in the last cycle of a run fired an assertion that
+       wanted CAL_BUSY in the next cycle.
+     - minor
+     - the assertion checks that an ignored START starts no run and that the
+       run goes on or ends with its own event
+     - sys/cal_start_last_busy
+   * - F7
+     - ``dn_rx_en_o`` was decoded from a binary state, whose transitions from
+       state 1 to 2 and from 7 to 8 pass through the decoded value 3 and can
+       pulse the front-end enable.
+     - serious
+     - ``dn_rx_en_o`` comes from a flop loaded with the next state, and every
+       output port comes straight from a flop (section 2)
+     - elaboration check of flop-driven ports (``make elab``)
+   * - F9
+     - The round trip of a hop calibration holds the launch delay of
+       ``up_tx_o`` where a forwarded frame holds that of ``dn_tx_o``. Half
+       their difference stays in every hop delay, with one sign along a
+       chain, and nothing bounded it.
+     - serious
+     - the constraints bound the difference of the two launch delays to
+       ±50 ps at both corners, and section 12.4 lists it with the share of
+       the line drivers and TDC paths
+     - ``make pnr`` (launch skew rows)
+
