@@ -841,13 +841,21 @@ from the next plan. The plan runs phase i when g < N for that N, except that
 in a re-spread an added phase runs only from the period k_a + D in which it
 starts (section 8.3), while a shed phase leaves at k_a.
 
-A PHASE_CFG.BASE write changes g of every local phase from the next plan on.
-A plan made at once places every active phase at its new target. In a plan
-that re-spreads, a running phase whose new g is below N keeps running and
-moves to its new target at T >> 6 per period, a running phase whose new g is
-N or more leaves as a shed phase does, and a phase that the write makes
-active starts as an added phase does (section 8.3). The running phases move
-by the same number of global positions, so they keep their order.
+A PHASE_CFG.BASE write changes g of every local phase from the next plan on,
+and k_w denotes the period of the first plan that takes the new BASE. A plan
+made at once places every active phase at its new target. In a plan that
+re-spreads, a phase that stays active (PHASE_STATUS.ACTIVE) moves to its new
+target at T >> 6 fine steps per period as in section 8.3, whether its gates
+run or not, and an active phase whose new g is N or more leaves as a shed
+phase does. The phases that stay active move by the same number of global
+positions, so they keep their order. A phase that the write makes active
+starts at its own target in the first period after k_w in which every phase
+that stays active sits at its own target. It never starts in period k_a of a
+change of N, nor before the period k_a + D in which the added phases of a
+re-spread in progress start. Its earliest start is therefore period k_w + 1.
+Until then no other phase of the module starts, including an added phase of
+a change of N. A BASE write is local to one module, so these starts are not
+matched across the chain.
 
 PHASE_STATUS.ACTIVE shows the phases that the last plan runs, in every state,
 from 8 cycles after the cycle of its record until the same cycle of the next
@@ -905,8 +913,7 @@ The offset of period k + 1 is computed at the reference commit point of
 period k, and period k_a already takes the first step. A command armed after
 the reference commit point of the last period before its boundary still
 applies its N at that boundary, and its re-spread starts one period later.
-Newly added phases start at their own targets in period k_a + D, or later as
-given below, with
+Newly added phases start at their own targets in period k_a + D, with
 
 .. code-block:: text
 
@@ -916,16 +923,8 @@ given below, with
 where D_rest is the number of periods still to wait before the start of the
 phases of a re-spread that is still in progress, or 0. Phases of the earlier
 re-spread that have not started yet start with the new ones. Every module
-computes D from N_old and N_new alone. A change from 8 to 3 has no added
-phases and completes within 27 periods.
-
-An added phase, and a phase that a PHASE_CFG.BASE write makes active, starts
-only in a plan in which every phase of the module that keeps running sits at
-its own target, and no earlier than period k_a + D of a re-spread in
-progress. The first period of a change starts no phase. A phase therefore
-never starts in the path of one that is still moving. When the running
-phases sit at their targets as a change applies, they have all reached their
-new targets by period k_a + D, so the starts agree across the chain.
+computes D from N_old and N_new alone, so the starts agree across the chain.
+A change from 8 to 3 has no added phases and completes within 27 periods.
 
 A backward offset step shortens a period by up to T/64. At duties whose off
 time is under T/64 plus the dead time plus the minimum pulse, the clamp of
@@ -1547,13 +1546,13 @@ resource is listed below.
    ends                                   cycle
    write of PHASE_CFG.BASE in the cycle   the plan uses the old BASE, and the new one
    of a plan's record (section 8.1)       applies from the next plan
-   write of PHASE_CFG.BASE while phases   running phases move to their new targets at
-   run                                    T >> 6 per period, and the phases that the
-                                          write makes active start once the running
-                                          ones have reached theirs (sections 8.1 and
-                                          8.3)
+   write of PHASE_CFG.BASE while plans    the active phases move to their new targets
+   re-spread                              at T >> 6 per period, and the phases that
+                                          the write makes active start no earlier
+                                          than period k_w + 1, once every active
+                                          phase sits at its target (section 8.1)
    P_NOM write that shortens the period   the phase leaves out valleys until its last
-   below the offset of a phase            valley lies before the reference valley
+   to at or below the offset of a phase   valley lies before the reference valley
                                           that starts the next one (section 7.3)
    duty beat in the cycle of a fault or   the beat is staged as in any other cycle. A
    while a phase is forced off            fault, LOS, OFF or a cleared GATE_EN leaves
