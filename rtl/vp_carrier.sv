@@ -88,7 +88,7 @@ module vp_carrier
 
   logic            append_valid_q;
   logic            insert_valid_q;
-  logic  [NPH-1:0] insert_behind_q;
+  logic  [NPH-1:0] insert_late_q;
   logic            append_resync_q;
   pint_t           append_len_q;
   time_t [NPH-1:0] append_time_q;
@@ -112,17 +112,18 @@ module vp_carrier
   logic  [NPH-1:0]                    committed_d;
   logic  [NPH-1:0]                    committed_q;
 
-  logic  [NPH-1:0][  QUEUE_DEPTH-1:0] append_after;
+  logic  [NPH-1:0][  QUEUE_DEPTH-1:0] entry_late;
   logic  [NPH-1:0]                    stale;
   logic  [NPH-1:0]                    pop;
   logic  [NPH-1:0]                    flush;
   logic  [NPH-1:0]                    overflow;
-  logic  [NPH-1:0]                    behind;
-  logic  [NPH-1:0]                    append_behind;
+  logic  [NPH-1:0]                    leave_out;
+  logic  [NPH-1:0]                    tail_late;
   logic  [NPH-1:0]                    skip_q;
   logic  [NPH-1:0]                    stale_q;
 
-  // Head compare and order of the new valley against every entry
+  // Head compare, and every entry against the reference valley that starts
+  // the new valley's period
   for (genvar i = 0; i < NPH; i++) begin : g_head
     coarse_t head_cycle;
     coarse_t commit_gap;
@@ -141,24 +142,30 @@ module vp_carrier
         (commit_gap != '0);
 
     for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_entry
-      assign append_after[i][k] = !time_le(append_time_q[i], valley_time_q[i][k]);
+      assign entry_late[i][k] = time_le(z_last_q, valley_time_q[i][k]);
     end
   end
 
-  // Order of the new valley against the tail, a cycle ahead of its insert
+  // Tail against the new valley's reference valley, a cycle ahead of the insert
   always_comb begin
-    append_behind = '0;
+    tail_late = '0;
     for (int i = 0; i < NPH; i++) begin
       for (int k = 0; k < QUEUE_DEPTH; k++) begin
         if (int'(valley_count_q[i]) == k + 1) begin
-          append_behind[i] = !append_after[i][k];
+          tail_late[i] = entry_late[i][k];
         end
       end
     end
   end
 
-  // Pop, flush and append. A valley that does not follow the last one, as
-  // after a phase step, restarts the queue in the same way as a new record.
+  // Pop, flush and append. A record that does not continue the last one, as
+  // after a phase step, restarts the queue.
+  //
+  // A tail at or after the new valley's reference valley is left by a period
+  // word that shrank below the tail's offset. The new valley is then left out,
+  // so the tail's period runs to a later valley. Every entry but the tail then
+  // lies before the reference valley of the record after it, which keeps the
+  // queue within three entries.
   always_comb begin
     valley_time_d   = valley_time_q;
     valley_len_d    = valley_len_q;
@@ -167,7 +174,7 @@ module vp_carrier
     committed_d     = committed_q;
     flush           = '0;
     overflow        = '0;
-    behind          = '0;
+    leave_out       = '0;
     for (int i = 0; i < NPH; i++) begin
       if (pop[i]) begin
         for (int k = 0; k < QUEUE_DEPTH - 1; k++) begin
@@ -185,11 +192,13 @@ module vp_carrier
         committed_d[i] = 1'b1;
       end
 
+      // The tail compared a cycle earlier stays the tail until it pops
       if (insert_valid_q) begin
-        // The tail compared a cycle earlier stays the tail until it pops
-        behind[i]   = insert_behind_q[i] && (valley_count_d[i] != '0);
-        overflow[i] = !append_resync_q && !behind[i] && (int'(valley_count_d[i]) == QUEUE_DEPTH);
-        if (append_resync_q || overflow[i] || behind[i]) begin
+        leave_out[i] = !append_resync_q && insert_late_q[i] && (valley_count_d[i] != '0);
+        overflow[i] = !append_resync_q && !leave_out[i] && (int'(valley_count_d[i]) == QUEUE_DEPTH);
+      end
+      if (insert_valid_q && !leave_out[i]) begin
+        if (append_resync_q || overflow[i]) begin
           flush[i]          = valley_count_d[i] != '0;
           valley_count_d[i] = '0;
           committed_d[i]    = 1'b0;
@@ -231,7 +240,7 @@ module vp_carrier
         offset_active_q,
         append_valid_q,
         insert_valid_q,
-        insert_behind_q,
+        insert_late_q,
         append_resync_q,
         append_len_q,
         append_time_q,
@@ -308,7 +317,7 @@ module vp_carrier
     end
 
     if (append_valid_q) begin
-      insert_behind_q <= append_behind;
+      insert_late_q <= tail_late;
     end
 
     valley_time_q   <= valley_time_d;
