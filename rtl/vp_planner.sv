@@ -45,7 +45,8 @@ module vp_planner
   // Reciprocal table, R(1) = 2^30 needs the extra bit
   localparam int unsigned RECIP_W = 31;
 
-  // Global phase index, slew and added-phase wait
+  // PHASE_CFG.BASE, global phase index, slew and added-phase wait
+  localparam int unsigned BASE_W = 5;
   localparam int unsigned G_W = 6;
   localparam int unsigned SLEW_SHIFT = 6;
   localparam int unsigned WAIT_W = 12;
@@ -78,6 +79,8 @@ module vp_planner
   logic [RECIP_W-1:0] recip_plan_q, recip_plan_d;
   logic [WAIT_W-1:0] wait_q, wait_d;
   logic [G_W-1:0] wait_low_q, wait_low_d;
+  logic [BASE_W-1:0] plan_base_q, plan_base_d;
+  logic base_hold_q, base_hold_d;
   logic off_valid_q, off_valid_d;
 
   // Command, recovery and phase count
@@ -118,6 +121,8 @@ module vp_planner
         recip_plan_q,
         wait_q,
         wait_low_q,
+        plan_base_q,
+        base_hold_q,
         off_valid_q,
         n_q,
         sched_valid_q,
@@ -228,6 +233,7 @@ module vp_planner
 
   pint_t [NPH-1:0] target;
   pint_t [NPH-1:0] slewed;
+  logic [NPH-1:0] landed;
   logic [WAIT_W-1:0] delay;
 
   vp_planner_target #(
@@ -251,6 +257,7 @@ module vp_planner
       .done_o        (commit),
       .target_o      (target),
       .slewed_o      (slewed),
+      .landed_o      (landed),
       .delay_o       (delay)
   );
 
@@ -278,11 +285,22 @@ module vp_planner
 
   logic [NPH-1:0] eligible;
   logic [NPH-1:0] staying;
+  logic settled;
+  logic base_change;
+  logic start_ok;
 
   for (genvar i = 0; i < NPH; i++) begin : gen_phase
     assign eligible[i] = g_index_q[i] < G_W'(n_next_q);
     assign staying[i]  = run_q[i] && eligible[i];
   end
+
+  // After a PHASE_CFG.BASE write the active phases slew to their new targets
+  // and can cross the target of a phase that is still to start. Starts are
+  // held from the first plan with the new BASE until every active phase that
+  // stays has landed.
+  assign settled = &(~staying | landed);
+  assign base_change = g_index_q[0][BASE_W-1:0] != plan_base_q;
+  assign start_ok = start_now && !base_change && (!base_hold_q || settled);
 
   always_comb begin
     plan_n_d = plan_n_q;
@@ -291,9 +309,13 @@ module vp_planner
     run_d = run_q;
     wait_d = wait_q;
     wait_low_d = wait_low_q;
+    plan_base_d = plan_base_q;
+    base_hold_d = base_hold_q;
     off_valid_d = 1'b0;
     if (commit) begin
       plan_n_d = n_next_q;
+      plan_base_d = g_index_q[0][BASE_W-1:0];
+      base_hold_d = !direct && (base_change || (base_hold_q && !settled));
       // recip_q holds R(n_next_q), so the plan's R(N) needs no table read
       recip_plan_d = recip_q;
       off_valid_d = 1'b1;
@@ -311,7 +333,7 @@ module vp_planner
           // first valley comes a whole period after the one before it. An
           // offset held from an older period could put that valley's commit
           // point before the end of the queue ahead of it, which drops it.
-          run_d[i] = eligible[i] && (run_q[i] || start_now);
+          run_d[i] = eligible[i] && (run_q[i] || start_ok);
           off_d[i] = staying[i] ? slewed[i] : (eligible[i] ? target[i] : off_q[i]);
         end
       end
@@ -464,6 +486,8 @@ module vp_planner
       run_q <= '0;
       wait_q <= '0;
       wait_low_q <= '0;
+      plan_base_q <= '0;
+      base_hold_q <= 1'b0;
       off_valid_q <= 1'b0;
       n_q <= '0;
       sched_valid_q <= 1'b0;
@@ -495,6 +519,8 @@ module vp_planner
       run_q <= run_d;
       wait_q <= wait_d;
       wait_low_q <= wait_low_d;
+      plan_base_q <= plan_base_d;
+      base_hold_q <= base_hold_d;
       off_valid_q <= off_valid_d;
       n_q <= n_d;
       sched_valid_q <= sched_valid_d;

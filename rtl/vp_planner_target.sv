@@ -35,6 +35,7 @@ module vp_planner_target
     output logic               done_o,
     output pint_t [   NPH-1:0] target_o,
     output pint_t [   NPH-1:0] slewed_o,
+    output logic  [   NPH-1:0] landed_o,
     output logic  [WAIT_W-1:0] delay_o
 );
 
@@ -302,14 +303,17 @@ module vp_planner_target
 
     // Straight line toward the target, never through T
     always_comb begin
+      landed_o[i] = 1'b0;
       if (off_high_q[i]) begin
         slewed_o[i] = target_q[i];
+        landed_o[i] = 1'b1;
       end else if (EDGE_W'(target_q[i]) > step_up_q[i]) begin
         slewed_o[i] = step_up_q[i][PERIOD_INT_W-1:0];
       end else if (!step_down_q[i][EDGE_W-1] && (EDGE_W'(target_q[i]) < step_down_q[i])) begin
         slewed_o[i] = step_down_q[i][PERIOD_INT_W-1:0];
       end else begin
         slewed_o[i] = target_q[i];
+        landed_o[i] = 1'b1;
       end
     end
   end
@@ -481,12 +485,17 @@ module vp_planner_target
   `VP_ASSERT_KNOWN(DoneKnown_A, done_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(TargetKnown_A, done_o ? target_o : '0, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(SlewedKnown_A, done_o ? slewed_o : '0, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(LandedKnown_A, done_o ? landed_o : '0, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(DelayKnown_A, done_o ? delay_o : '0, clk_i, rst_ni)
 
   for (genvar i = 0; i < NPH; i++) begin : gen_target_sva
     // Targets of active phases stay inside the period
     `VP_ASSERT(TargetBelowPeriod_A,
                done_o && (g_index_i[i] < G_W'(n_next_i)) |-> target_o[i] < period_i, clk_i, rst_ni)
+
+    // Landed exactly when the slew step reaches the target
+    `VP_ASSERT(LandedOnTarget_A, done_o |-> landed_o[i] == (slewed_o[i] == target_o[i]), clk_i,
+               rst_ni)
   end
 
 endmodule
