@@ -71,6 +71,7 @@ module vp_respread_fv
   logic                     done;
   pint_t [     NPH-1:0]     target;
   pint_t [     NPH-1:0]     slewed;
+  logic  [     NPH-1:0]     landed;
   logic  [  WAIT_W-1:0]     delay;
 
   vp_planner_target #(
@@ -94,6 +95,7 @@ module vp_respread_fv
       .done_o        (done),
       .target_o      (target),
       .slewed_o      (slewed),
+      .landed_o      (landed),
       .delay_o       (delay)
   );
 
@@ -114,7 +116,8 @@ module vp_respread_fv
       .wait_i        (wait_q),
       .done_i        (done),
       .target_i      (target),
-      .slewed_i      (slewed)
+      .slewed_i      (slewed),
+      .landed_i      (landed)
   );
 
   // The start delay of added phases is checked by the planner's unit test

@@ -33,7 +33,8 @@ module vp_respread_props
     // Outputs of the unit
     input logic            done_i,
     input pint_t [NPH-1:0] target_i,
-    input pint_t [NPH-1:0] slewed_i
+    input pint_t [NPH-1:0] slewed_i,
+    input logic  [NPH-1:0] landed_i
 );
 
   localparam int unsigned AGE_W = 4;
@@ -120,6 +121,7 @@ module vp_respread_props
   logic  [NPH-1:0] step_ok;
   logic  [NPH-1:0] toward_ok;
   logic  [NPH-1:0] lands_ok;
+  logic  [NPH-1:0] landed_ok;
   logic  [NPH-1:0] targets_ordered;
   logic  [NPH-1:0] slews_ordered;
 
@@ -153,6 +155,7 @@ module vp_respread_props
         (up ? (slewed_i[i] >= off_i[i]) && (slewed_i[i] <= target_i[i]) :
               (slewed_i[i] <= off_i[i]) && (slewed_i[i] >= target_i[i]));
     assign lands_ok[i] = !stays[i] || (remaining > step) || (slewed_i[i] == target_i[i]);
+    assign landed_ok[i] = landed_i[i] == (slewed_i[i] == target_i[i]);
 
     // Later phases sit later, so landed phases never share an offset and
     // slewing phases keep their order
@@ -207,6 +210,9 @@ module vp_respread_props
 
   a_slews_ordered :
   assert property (@(posedge clk_i) !rst_ni || !done_i || (&slews_ordered));
+
+  a_landed :
+  assert property (@(posedge clk_i) !rst_ni || !done_i || (&landed_ok));
 `endif
 
   c_slew_up :
@@ -243,6 +249,9 @@ module vp_respread_props
 
     a_slews_ordered :
     assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> slews_ordered[i]);
+
+    a_landed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> landed_ok[i]);
   end
 `endif
 

@@ -65,5 +65,6 @@ bind vp_planner_target vp_respread_props #(
     .wait_i        (wait_i),
     .done_i        (done_o),
     .target_i      (target_o),
-    .slewed_i      (slewed_o)
+    .slewed_i      (slewed_o),
+    .landed_i      (landed_o)
 );
