@@ -59,7 +59,9 @@ The unit testbenches and what each covers are listed below.
                 (S4), re-spread slew and added-phase start (R10), a second command
                 during a re-spread (S5), a period change during a re-spread, a
                 locked report naming a boundary that has not passed since reset,
-                a pending command and a late count dropped in OFF
+                a pending command and a late count dropped in OFF, PHASE_CFG.BASE
+                writes while phases are active, alone, in a re-spread and with a
+                command pending (section 8.1)
    modgate      every edge of random duty, dead time, minimum pulse, mode and
                 period sweeps against the model, the invariants on every cycle,
                 R1, R2, R3 and S2 as directed cases, 0 % and 100 % and duties just

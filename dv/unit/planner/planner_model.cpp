@@ -70,7 +70,8 @@ void Planner::change_n(int n_new, long k_a, RecordOut &out) {
     if (g >= n_new) {
       p.started = false;
       p.waiting = false;
-    } else if (p.started && g < std::min(n_old, n_new)) {
+    } else if (p.started) {
+      // Also a phase that a BASE write moved to N_old or above keeps running
       p.waiting = false;
     } else if (g >= waiting_low) {
       p.started = false;
@@ -89,6 +90,9 @@ RecordOut Planner::on_record(const Record &rec) {
   ++period_;
   const long p = period_;
   const int64_t t = rec.p_int;
+  const int n_plan = n_;
+  const bool base_change = base_ != plan_base_;
+  bool changed = false;
 
   // Boundary that opens period p
   if (rec.next_boundary) {
@@ -105,6 +109,7 @@ RecordOut Planner::on_record(const Record &rec) {
         out.n_new = n_new;
         n_ = n_new;
       } else {
+        changed = n_new != n_;
         change_n(n_new, p, out);
       }
       if (recovery_valid_) {
@@ -123,33 +128,58 @@ RecordOut Planner::on_record(const Record &rec) {
 
   if (start_waiting_ && p >= start_period_) start_waiting_ = false;
 
-  for (int i = 0; i < nph_; ++i) {
-    int g = global(i);
-    Phase &ph = phase_[i];
-    PhaseOut &o = out.phase[i];
-    bool tie = false;
-    int64_t goal = n_ > 0 ? target(g, t, n_, tie) : 0;
+  // Targets of this period
+  int64_t goal[kMaxPhases] = {};
+  bool tie[kMaxPhases] = {};
+  for (int i = 0; i < nph_; ++i) goal[i] = n_ > 0 ? target(global(i), t, n_, tie[i]) : 0;
 
-    if (acquire_) {
-      ph.started = g < n_;
+  if (acquire_ || n_plan == 0) {
+    base_hold_ = false;
+    for (int i = 0; i < nph_; ++i) {
+      Phase &ph = phase_[i];
+      ph.started = global(i) < n_;
       ph.waiting = false;
-      ph.off = goal;
-      o.off_alt = goal - 1;
-    } else {
-      if (ph.waiting && p >= start_period_) {
-        ph.waiting = false;
-        ph.started = true;
-        ph.off = goal;
-        o.off_alt = goal - 1;
-      } else if (ph.started) {
-        int64_t step = t >> 6;
-        o.off_alt = slew(ph.off, goal - 1, step);
-        ph.off = slew(ph.off, goal, step);
-      }
+      ph.off = goal[i];
+      out.phase[i].off_alt = goal[i] - 1;
     }
-    o.active = ph.started;
-    o.off = ph.off;
-    o.tie = tie && ph.started;
+  } else {
+    // Phases that keep running slew, and a phase whose global index a BASE
+    // write moved to N or above leaves
+    bool settled = true;
+    for (int i = 0; i < nph_; ++i) {
+      Phase &ph = phase_[i];
+      if (global(i) >= n_) {
+        ph.started = false;
+        ph.waiting = false;
+      }
+      if (!ph.started) continue;
+      int64_t step = t >> 6;
+      out.phase[i].off_alt = slew(ph.off, goal[i] - 1, step);
+      ph.off = slew(ph.off, goal[i], step);
+      if (ph.off != goal[i] && !(tie[i] && out.phase[i].off_alt == goal[i] - 1)) settled = false;
+    }
+
+    // Any other active phase starts once the wait of a re-spread has passed.
+    // After a BASE write it also waits until every running phase sits at its
+    // target, and never starts in the first plan with the new BASE.
+    const bool held = base_change || (base_hold_ && !settled);
+    bool may_start = !start_waiting_ && !changed && !base_change && (!base_hold_ || settled);
+    base_hold_ = held;
+    for (int i = 0; i < nph_; ++i) {
+      Phase &ph = phase_[i];
+      if (ph.started || global(i) >= n_ || !may_start) continue;
+      ph.waiting = false;
+      ph.started = true;
+      ph.off = goal[i];
+      out.phase[i].off_alt = goal[i] - 1;
+    }
+  }
+
+  plan_base_ = base_;
+  for (int i = 0; i < nph_; ++i) {
+    out.phase[i].active = phase_[i].started;
+    out.phase[i].off = phase_[i].off;
+    out.phase[i].tie = tie[i] && phase_[i].started;
   }
   return out;
 }

@@ -140,6 +140,8 @@ class Planner {
   bool start_waiting_ = false;
   long start_period_  = 0;
   int  waiting_low_   = 0;          // lowest global index still waiting
+  int  plan_base_     = 0;          // BASE of the last plan
+  bool base_hold_     = false;      // starts held after a BASE write
   Pending pending_;
   bool    recovery_valid_ = false;  // active-count change due at the next boundary
   int     recovery_n_     = 0;

@@ -687,6 +687,42 @@ class Bench {
     }
   }
 
+  // PHASE_CFG.BASE writes while phases run: alone, with no phase staying
+  // active, during the wait of a re-spread and with a command pending. The
+  // model holds the new phases until the active ones have landed, and the
+  // order check of every plan sees no collision.
+  void test_base_write() {
+    const int top = nph_ == 1 ? 5 : nph_ - 1;
+    struct Case {
+      const char *name;
+      int n, from, to, cmd_n, cmd_ahead, write_after;
+    };
+    const Case cases[] = {
+        {"base_write_down", nph_, top, 0, 0, 0, 0},
+        {"base_write_up", nph_, 0, top, 0, 0, 0},
+        {"base_write_none_running", nph_, nph_, 0, 0, 0, 0},
+        {"base_write_in_respread", 2, 0, 1, nph_ + 3, 1, 3},
+        {"base_write_cmd_pending", nph_, top, 0, 2 * nph_, 2, 0},
+        {"base_write_then_shrink", nph_ + 4, 4, 0, 3, 1, 5},
+    };
+    for (const Case &c : cases) {
+      begin(c.name);
+      enter_track(c.n, 4, c.from);
+      int s = here();
+      std::vector<Report> reps = {frame()};
+      if (c.cmd_n) reps[0] = frame(-1, command(c.cmd_n, s + c.cmd_ahead));
+      slot(reps);
+      auto next = [&] { slot(pidx_ == 0 ? std::vector<Report>{frame()} : std::vector<Report>{}); };
+      for (int i = 0; i < c.write_after; ++i) next();
+      set_base(c.to);
+      for (int i = 0; i < 120; ++i) next();
+      int want = 0;
+      for (int i = 0; i < nph_; ++i) want |= (c.to + i < model_->n()) << i;
+      if (static_cast<int>(last_active_) != want) fail("phases below N not all active after the write");
+      end();
+    }
+  }
+
   // Chain-driven random run: commands, misses, jumps, drift
   void test_random(int frames) {
     begin("random_chain");
@@ -739,6 +775,7 @@ class Bench {
           set_state(holdover ? kStHoldover : kStTrack, true);
         }
       }
+      if (coin(0.004)) set_base(static_cast<int>(irand(0, 31)));
       uint32_t t = period_int();
       long step = std::max<long>(1, t >> 8);
       uint32_t next = static_cast<uint32_t>(t + irand(-step, step));
@@ -846,6 +883,7 @@ int main(int argc, char **argv) {
   bench.test_off_drop();
   bench.test_report_before_boundary();
   bench.test_period_change();
+  bench.test_base_write();
   for (int run = 0; run < 8; ++run) bench.test_random(200);
   return bench.finish();
 }
