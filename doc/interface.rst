@@ -828,6 +828,16 @@ is T_i(k) = V_i(k+1) − V_i(k), which includes any offset step. The shadow
 registers of a phase (duty, mode, dead times, minimum pulse, offset) load
 only at the phase's valley.
 
+The offset of V_i(k+1) is planned from int(P(k)) (section 8.1), while V_i(k)
+was planned from int(P(k − 1)). A period word shorter than the one before it
+by more than T/N, as after a P_NOM write, can therefore leave V_i(k) at or
+after int(Z(k+1)). The carrier then leaves out V_i(k+1), and every later
+V_i(m) for which V_i(k) is not before int(Z(m)). Period k of the phase runs
+from V_i(k) to the first valley V_i(m) that is kept, with T = int(P(m − 1))
+in section 10.1. Each valley thus lies after the one before it, and a phase
+never has more than three valleys waiting for their commit point or shadow
+load.
+
 A phase step (section 6.3) moves every later valley. The first reference
 record after the step that does not continue the previous one empties the
 valley queue of every phase, and a valley whose commit point has already
@@ -882,12 +892,30 @@ takes a phase step, a re-step or a frequency step, that cycle is S + 7, where
 S is the cycle of the step (section 7.2). A count taken after a record applies
 from the next plan. The plan runs phase i when g < N for that N, except that
 in a re-spread an added phase runs only from the period k_a + D in which it
-starts (section 8.3), while a shed phase leaves at k_a. PHASE_STATUS.ACTIVE
-shows the phases that the last plan runs, in every state, from 8 cycles after
-the cycle of its record until the same cycle of the next plan. For the record
-of a commit point this is 12 cycles after the cycle that the commit point
-ends, that is 36 cycles before the cycle that holds Z(k). Whether a phase has
-gates running is shown in PHASE_STATUS.RUNNING (section 10.3).
+starts (section 8.3), while a shed phase leaves at k_a.
+
+A PHASE_CFG.BASE write changes g of every local phase from the next plan on,
+and k_w denotes the period of the first plan that takes the new BASE. A plan
+made at once places every active phase at its new target. In a plan that
+re-spreads, a phase that stays active (PHASE_STATUS.ACTIVE) moves to its new
+target at T >> 6 fine steps per period as in section 8.3, whether its gates
+run or not, and an active phase whose new g is N or more leaves as a shed
+phase does. The phases that stay active move by the same number of global
+positions, so they keep their order. A phase that the write makes active
+starts at its own target in the first period after k_w in which every phase
+that stays active sits at its own target. It never starts in period k_a of a
+change of N, nor before the period k_a + D in which the added phases of a
+re-spread in progress start. Its earliest start is therefore period k_w + 1.
+Until then no other phase of the module starts, including an added phase of
+a change of N. A BASE write is local to one module, so these starts are not
+matched across the chain.
+
+PHASE_STATUS.ACTIVE shows the phases that the last plan runs, in every state,
+from 8 cycles after the cycle of its record until the same cycle of the next
+plan. For the record of a commit point this is 12 cycles after the cycle that
+the commit point ends, that is 36 cycles before the cycle that holds Z(k).
+Whether a phase has gates running is shown in PHASE_STATUS.RUNNING (section
+10.3).
 
 8.2 Phase-count commands
 ------------------------
@@ -937,8 +965,8 @@ never wraps through T, and land on the target with the last, shorter step.
 The offset of period k + 1 is computed at the reference commit point of
 period k, and period k_a already takes the first step. A command armed after
 the reference commit point of the last period before its boundary still
-applies its N at that boundary, and its re-spread starts one period later. Newly added phases start at their own targets in period
-k_a + D, with
+applies its N at that boundary, and its re-spread starts one period later.
+Newly added phases start at their own targets in period k_a + D, with
 
 .. code-block:: text
 
@@ -1653,6 +1681,14 @@ resource is listed below.
    ends                                   cycle
    write of PHASE_CFG.BASE in the cycle   the plan uses the old BASE, and the new one
    of a plan's record (section 8.1)       applies from the next plan
+   write of PHASE_CFG.BASE while plans    the active phases move to their new targets
+   re-spread                              at T >> 6 per period, and the phases that
+                                          the write makes active start no earlier
+                                          than period k_w + 1, once every active
+                                          phase sits at its target (section 8.1)
+   P_NOM write that shortens the period   the phase leaves out valleys until its last
+   to at or below the offset of a phase   valley lies before the reference valley
+                                          that starts the next one (section 7.3)
    duty beat in the cycle of a fault or   the beat is staged as in any other cycle. A
    while a phase is forced off            fault, LOS, OFF or a cleared GATE_EN leaves
                                           the staged duties unchanged
