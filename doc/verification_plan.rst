@@ -179,6 +179,14 @@ chain of modules. They are listed below with the targets they measure.
    range_2m_m221       and 1 ns peak, 16 missed frames in holdover under 1 ns.
                        Tracking is measured over 500 periods at M = 1 and 484 at
                        M = 11 (100 kHz), and 4,000 at 2 MHz
+   range_m221_draws    one module at 2 MHz, M = 221, one draw of jitter and of the
+                       master's crystal (+100 or −100 ppm, the module at the other
+                       extreme) per seed, a link of 150 cycles and one local frame
+                       at the new P_NOM before the enable: lock within eight frames,
+                       and the carrier-zero error at the 18 master frame boundaries
+                       and at every valley of the 4,000 periods from the first TRACK
+                       read under 250 ps RMS and 1 ns peak. CI runs seeds 19 to 26,
+                       and the same check is swept over seeds 1 to 30 outside CI
    long_chain_seq      frame reported 0.5 µs after the next boundary: lock, STATUS.SEQ
                        against the master, a phase-count command applied at its
                        boundary

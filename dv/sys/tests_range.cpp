@@ -20,6 +20,17 @@ struct RangeCase {
   double track_periods;  // tracked periods measured after lock
 };
 
+// Nominal period and its reciprocal
+void program_period(Env& env, Dut& d, double period_cycles) {
+  const uint32_t p_nom = static_cast<uint32_t>(period_cycles) << d.fine_w;
+  int recip_shift = 0;
+  while (std::ldexp(1.0, 18 + recip_shift + 1) / p_nom < 262143.0) ++recip_shift;
+  const uint32_t recip = static_cast<uint32_t>(std::lround(std::ldexp(1.0, 18 + recip_shift) / p_nom));
+  env.write(d, reg::kPNomFrac, 0);
+  env.write(d, reg::kPNomInt, p_nom);
+  env.write(d, reg::kRecip, (static_cast<uint32_t>(recip_shift) << 24) | recip);
+}
+
 // =============================================================================
 // One module at a carrier frequency and frame length
 // =============================================================================
@@ -44,14 +55,7 @@ void range(Env& env, const RangeCase& rc) {
   b.start();
   Dut& d = *b.dut;
 
-  // Nominal period, reciprocal and gains
-  const uint32_t p_nom = static_cast<uint32_t>(rc.period_cycles) << d.fine_w;
-  int recip_shift = 0;
-  while (std::ldexp(1.0, 18 + recip_shift + 1) / p_nom < 262143.0) ++recip_shift;
-  const uint32_t recip = static_cast<uint32_t>(std::lround(std::ldexp(1.0, 18 + recip_shift) / p_nom));
-  env.write(d, reg::kPNomFrac, 0);
-  env.write(d, reg::kPNomInt, p_nom);
-  env.write(d, reg::kRecip, (static_cast<uint32_t>(recip_shift) << 24) | recip);
+  program_period(env, d, rc.period_cycles);
   report.figure("range_loop_delay_d", loop_delay(s.delay_ns / 2.0833, rc.period_cycles), "periods");
 
   // Lock from cold within 200 periods. Lock takes the frame of the phase
@@ -98,6 +102,69 @@ void range(Env& env, const RangeCase& rc) {
   CHECK((st_after & 7) == kTrack, "state %u after frames return", st_after & 7);
 }
 
+// =============================================================================
+// Tracking at 2 MHz, M = 221, over draws of jitter and crystal offset
+// =============================================================================
+
+// Each seed is one draw: its jitter, and the master at +100 or -100 ppm with
+// the module at the other extreme. The link is 150 cycles long, and one whole
+// local frame runs at the new P_NOM and FRAME before the enable, so the first
+// window after the phase step does not miss (section 5.2 of the
+// specification). The error is taken at each master frame boundary of the
+// 4,000 periods from the first TRACK read, and at every valley of them.
+void range_m221_draws(Env& env) {
+  Scenario s;
+  s.period_cycles = 240;
+  s.m = 221;
+  s.master_ppm = (env.rng() & 1) ? 100 : -100;
+  s.dut_ppm = -s.master_ppm;
+  s.jitter_ps = 200;
+  s.delay_ns = 150 / 0.48;  // 150 cycles
+  Bench b(env, s);
+  b.build();
+  Dut& d = *b.dut;
+  report.figure("draw_master_ppm", s.master_ppm, "ppm");
+
+  // One local frame at the new period word before the enable
+  program_period(env, d, s.period_cycles);
+  env.run_cycles(d, static_cast<int64_t>((s.m + 2) * s.period_cycles));
+  b.enable();
+  const double limit = 8.0 * s.m;
+  const double lock = b.wait_lock(2 * limit);
+  report.figure("draw_lock_periods", lock, "periods");
+  CHECK(lock > 0 && lock < limit, "lock after %.1f periods (limit %.0f)", lock, limit);
+  if (lock < 0) return;
+
+  // Tracking over 4,000 periods from the first TRACK read
+  const double track_periods = 4000;
+  const int64_t lock_fs = env.now_fs();
+  const int64_t to = lock_fs + static_cast<int64_t>(track_periods * b.period_fs());
+  b.run_frames(static_cast<unsigned>(std::ceil(track_periods / s.m)) + 1, true);
+  std::vector<double> valleys;
+  std::vector<double> bounds;
+  const auto errors = b.zero_errors(lock_fs, to);
+  for (const auto& e : errors) valleys.push_back(e.second / 1e3);
+  for (int64_t j = 0; b.master->frame_zero_fs(j) <= to; ++j) {
+    const double zero = b.master->frame_zero_fs(j);
+    if (zero < lock_fs) continue;
+    for (const auto& e : errors) {
+      if (std::fabs(e.first - zero) < b.period_fs() / 2) bounds.push_back(e.second / 1e3);
+    }
+  }
+  for (size_t i = 0; i < bounds.size(); ++i) std::printf("  boundary %zu: %.1f ps\n", i, bounds[i]);
+  report.figure("draw_bound_count", static_cast<double>(bounds.size()), "boundaries");
+  report.figure("draw_bound_err_rms", rms(bounds), "ps");
+  report.figure("draw_bound_err_peak", peak(bounds), "ps");
+  report.figure("draw_valley_err_rms", rms(valleys), "ps");
+  report.figure("draw_valley_err_peak", peak(valleys), "ps");
+  CHECK(bounds.size() >= 18, "only %zu frame boundaries measured", bounds.size());
+  CHECK(valleys.size() + 3 >= track_periods, "only %zu valleys measured", valleys.size());
+  CHECK(rms(bounds) < 250, "error at the frame boundaries %.1f ps RMS (limit 250)", rms(bounds));
+  CHECK(peak(bounds) < 1000, "error at the frame boundaries %.1f ps peak (limit 1000)", peak(bounds));
+  CHECK(rms(valleys) < 250, "error at the valleys %.1f ps RMS (limit 250)", rms(valleys));
+  CHECK(peak(valleys) < 1000, "error at the valleys %.1f ps peak (limit 1000)", peak(valleys));
+}
+
 // Tracking is measured over fewer than 4,000 periods at 100 kHz, so that each
 // test ends within five minutes: 500 periods at M = 1, 484 (44 frames) at M = 11
 void range_100k_m1(Env& env) { range(env, {"100k_m1", 4800, 1, 500}); }
@@ -109,6 +176,7 @@ Register r1("range_100k_m1", range_100k_m1);
 Register r2("range_100k_m11", range_100k_m11);
 Register r3("range_2m_m9", range_2m_m9);
 Register r4("range_2m_m221", range_2m_m221);
+Register r5("range_m221_draws", range_m221_draws);
 
 }  // namespace
 
