@@ -331,19 +331,20 @@ does and where it goes.
    * - ACQUIRE
      - always on
      - phase step on the first frame, frequency step on the next, then
-       acquire gains and re-steps
+       acquire gains and re-steps (section 5.3)
      - forced off
      - LOCK_COUNT consecutive updates with CORR_VALID and
        \|e\| < LOCK_THRESH: TRACK, locked. HOLDOVER_LIMIT consecutive misses:
        LOS
    * - TRACK
      - windowed
-     - track gains
+     - hand-over gains for 32 updates after lock, then track gains
+       (section 5.3)
      - on
      - a window without update: HOLDOVER
    * - HOLDOVER
      - windowed, W grows
-     - held, P = P_NOM + I
+     - held, P = P_NOM + I. An update uses the gains of TRACK
      - on
      - a window with update: TRACK. HOLDOVER_LIMIT consecutive windows without
        update: LOS
@@ -500,12 +501,21 @@ below the threshold and is removed by the loop.
 
 Only updates of frames with CORR_VALID set count toward LOCK_COUNT, and a
 step, a re-step, a miss and an update with \|e\| ≥ LOCK_THRESH restart the
-count. An update in ACQUIRE while the count is above 0 uses KP_ACQ divided by
-2 and the whole KI_ACQ. At most LOCK_COUNT − 1 updates in a row do so,
-because each of them either counts or restarts the count (a frame whose
-CORR_VALID differs takes a re-step). The first 32 updates in TRACK after lock
-hand the gains over, and later updates use the track gains (section 6.1).
-The hand-over divides the acquire gains as listed below.
+count. Lock is taken when the count after a counting update is LOCK_COUNT or
+more. A LOCK_COUNT written below the count therefore locks at the next
+counting update, and the count never exceeds 15.
+
+The update that completes the lock uses the gains of hand-over update 0,
+KP_ACQ and KI_ACQ each divided by 2. That is the update of a frame with
+CORR_VALID set and \|e\| < LOCK_THRESH, taken while the count before the
+update is LOCK_COUNT − 1 or more. Every other update in ACQUIRE uses the
+whole acquire gains.
+
+The hand-over index h counts the updates after lock, in TRACK and in
+HOLDOVER, and is cleared only on the move from ACQUIRE to TRACK. A window
+without update does not advance it, and LOS, OFF and reset end the
+hand-over. An update with h from 0 to 31 uses the acquire gains divided as
+listed below, and every later update uses the track gains (section 6.1).
 
 .. table:: Hand-over gains
 
@@ -519,19 +529,21 @@ The hand-over divides the acquire gains as listed below.
    ==========  ===========  ===========
 
 The frequency step measures the drift of two frames from two timestamps, so
-the frequency error that it leaves grows with the timestamp noise, and the
-few acquire updates before lock remove only part of it. A lock count of a few
-frames cannot tell that error from the noise of the phase error. The updates
-that complete a lock halve their proportional gain, so they copy half of
-their timestamp noise into the phase instead of nearly all of it where M + n
-lies just below a power of two (section 6.2), while the integral gain keeps
-pulling in the frequency. The hand-over then goes on for 32 frames. Its
-integral gain halves each time h doubles from 4, and its proportional gain
-falls more slowly, as in a least-squares fit of phase and frequency over a
-growing span, so the loop stays damped while its gains step down. The track
-gains alone would take some 40 frames to remove the error left at lock. The
-error shows most at long frames, such as M = 221 at 2 MHz, where a frame
-lasts 110 µs.
+the frequency error that it leaves grows with the timestamp noise, and the few
+acquire updates before lock remove only part of it. A lock count of a few
+frames cannot tell that error from the noise of the phase error. The update
+that completes a lock halves its gains, so it copies half of its timestamp
+noise into the phase instead of nearly all of it where M + n lies just below a
+power of two (section 6.2). Only that update is reduced, because it cannot
+repeat. Reduced gains on every counting update would alternate with whole
+gains after each restart of the count, and at a large LOCK_COUNT that pattern
+can hold \|e\| near LOCK_THRESH without ever locking. The hand-over then goes
+on for 32 frames. Its integral gain halves each time h doubles from 4, and its
+proportional gain falls more slowly, as in a least-squares fit of phase and
+frequency over a growing span, so the loop stays damped while its gains step
+down. The track gains alone would take some 40 frames to remove the error left
+at lock. The error shows most at long frames, such as M = 221 at 2 MHz, where
+a frame lasts 110 µs.
 
 FREQ_SETTLED is cleared when a phase step is taken from ACQUIRE before the
 step or from LOS, and on entry to LOS or OFF. A re-step leaves it unchanged.
@@ -593,16 +605,16 @@ because I_MAX is 31 bits. y is the frequency estimate I / P_NOM with an LSB of
 2^-28. RECIP is programmed as round(2^(18 + RECIP.SHIFT) / P_NOM_INT).
 
 The acquire gains apply in ACQUIRE and in the hand-over updates of section
-5.3, the track gains in the rest of TRACK. L is the gain normalization of
-section 6.2. In hand-over update h, c_p = 1 + floor(h/16) and c_i = 1 + s,
-where s is the bit length of floor(h/4). In an update in ACQUIRE while the
-lock count is above 0, c_p = 1 and c_i = 0. Both are 0 otherwise. The
-frequency step runs steps 1 to 9 with e = e_full − e_last saturated to 18
-bits, KI.MANT = R(M) = round(2^(17 + L_M) / M), S_i = 18 + L_M and term_p = 0,
-where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so grows by e/(2M)
-within one part in 2^17, and P becomes P_NOM + I. R(M) lies in
-2^17 .. 2^18 − 1 and is a constant table over M. A phase step and a re-step run
-steps 1 to 3 only. No step loads the capture registers. A window without
+5.3, and the track gains in every later update in TRACK or HOLDOVER. L is the
+gain normalization of section 6.2. In hand-over update h, c_p = 1 +
+floor(h/16) and c_i = 1 + s, where s is the bit length of floor(h/4). The
+update that completes a lock has c_p = c_i = 1, the values of h = 0. Both are
+0 otherwise. The frequency step runs steps 1 to 9 with e = e_full − e_last
+saturated to 18 bits, KI.MANT = R(M) = round(2^(17 + L_M) / M), S_i = 18 + L_M
+and term_p = 0, where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so
+grows by e/(2M) within one part in 2^17, and P becomes P_NOM + I. R(M) lies in
+2^17 .. 2^18 − 1 and is a constant table over M. A phase step and a re-step
+run steps 1 to 3 only. No step loads the capture registers. A window without
 update in TRACK or HOLDOVER, and every window in LOS, sets P = P_NOM + I and
 leaves I and y unchanged, and so does a miss in ACQUIRE after the step. The
 phase error e_full is published in PHASE_ERR at every update and at every
@@ -620,7 +632,8 @@ period word at the clock edge that ends the cycle given in the table below. A
 reference commit point at that edge or before it takes the previous word, and
 a later one takes the new word (section 7.2). A hold is the job of a window
 without update, of a miss and of the frame that only sets A. The hand-over
-updates of section 5.3 are updates in TRACK.
+updates of section 5.3 are updates in TRACK or HOLDOVER, and the update that
+completes a lock is an update in ACQUIRE.
 
 .. table:: Staged period word
 
@@ -680,12 +693,10 @@ closed-loop pole must lie inside the unit circle for every M with M·T_cycles �
 and both choices of L. Acquire gains must keep the largest pole at or below
 0.99 over that range. Every pair of hand-over gains of section 5.3 must keep
 every pole inside the unit circle over the same range, and with the reset
-acquire gains the largest hand-over pole is 0.977. The pair with KP_ACQ
-divided by 2 that completes a lock needs no pole bound, because it runs for at
-most LOCK_COUNT − 1 updates in a row. With the reset gains its largest pole
-magnitude over the range is 1.013 (M = 2, d = 4). Track gains must keep the
-two slowest poles at or above 0.9 at M = 8 and M = 16 with d ≤ 10, which sets
-the loop bandwidth that filters the edge jitter. The reset gains give the
+acquire gains the largest hand-over pole is 0.977. The update that completes a
+lock uses the pair of h = 0, which this bound covers. Track gains must keep
+the two slowest poles at or above 0.9 at M = 8 and M = 16 with d ≤ 10, which
+sets the loop bandwidth that filters the edge jitter. The reset gains give the
 poles listed below.
 
 .. table:: Pole magnitudes of the reset gains
@@ -1556,6 +1567,9 @@ resource is listed below.
                                           taken and starts no calibration run
    write of a gain, I_MAX, P_NOM or       the update in progress may use the old or
    RECIP during a servo update            the new value of each field; the next
+                                          update uses the new values
+   write of LOCK during ACQUIRE           the update in progress may use the old or
+                                          the new value of each field; the next
                                           update uses the new values
    =====================================  ==============================================
 
