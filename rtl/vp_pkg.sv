@@ -134,17 +134,25 @@ package vp_pkg;
     SJ_HOLD = 2'd3
   } servo_job_e;
 
-  // Gain shift added to the register shift, L + c (or L_M for a frequency step)
+  // Gain shift added to the register shift, L (or L_M for a frequency step)
   localparam int unsigned GAIN_ADJ_W = 5;
 
   typedef logic [GAIN_ADJ_W-1:0] gain_adj_t;
+
+  // Step-down of one gain, c_p or c_i
+  localparam int unsigned STEP_ADJ_W = 3;
+
+  typedef logic [STEP_ADJ_W-1:0] step_adj_t;
 
   typedef struct packed {
     servo_job_e kind;
     logic       fstep;
     logic       restep;
     logic       handover;
+    logic       lock_last;
     gain_adj_t  gain_adj;
+    step_adj_t  kp_adj;
+    step_adj_t  ki_adj;
     time_t      ts;
     corr_t      corr;
     time_t      ref_time;

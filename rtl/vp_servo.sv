@@ -56,6 +56,10 @@ module vp_servo
   // R(M) shifted by 18 + L_M
   localparam logic [SHIFT_W-1:0] FSTEP_SHIFT = SHIFT_W'(18);
 
+  // Step-down of the lock-completing update, KP / 2 and KI / 2
+  localparam step_adj_t LOCK_KP_ADJ = step_adj_t'(1);
+  localparam step_adj_t LOCK_KI_ADJ = step_adj_t'(1);
+
   // ===========================================================================
   // Sequencer states
   // ===========================================================================
@@ -127,7 +131,7 @@ module vp_servo
   localparam int unsigned MUL_FLOPS = MUL_A_W + MUL_B_W + MUL_STAGE_FLOPS;
   localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 9;
   localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
-      GAIN_ADJ_W + 1;
+      GAIN_ADJ_W + 2 * STEP_ADJ_W + 2;
   localparam int unsigned RESULT_FLOPS = 4 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 4;
   localparam int unsigned GATED_FLOPS = MUL_FLOPS + SEQ_FLOPS + WORK_FLOPS + RESULT_FLOPS;
 
@@ -162,6 +166,9 @@ module vp_servo
   logic                     big_prev_q;
   logic                     restep_q;
   gain_adj_t                adj_q;
+  step_adj_t                kp_adj_q;
+  step_adj_t                ki_adj_q;
+  logic                     lock_last_q;
   gain_t                    gain_i;
   gain_t                    gain_p;
   logic       [MUL_A_W-1:0] fstep_mant;
@@ -201,9 +208,10 @@ module vp_servo
   end
 
   // Register shift plus the normalization, saturated at 63
-  function automatic logic [SHIFT_W-1:0] shift_sum(logic [SHIFT_W-1:0] shift, gain_adj_t adj);
+  function automatic logic [SHIFT_W-1:0] shift_sum(logic [SHIFT_W-1:0] shift, gain_adj_t adj,
+                                                   step_adj_t step);
     logic [SHIFT_W:0] sum;
-    sum = {1'b0, shift} + (SHIFT_W + 1)'(adj);
+    sum = {1'b0, shift} + (SHIFT_W + 1)'(adj) + (SHIFT_W + 1)'(step);
     return sum[SHIFT_W] ? '1 : sum[SHIFT_W-1:0];
   endfunction
 
@@ -301,9 +309,10 @@ module vp_servo
 
   always_ff @(posedge clk_gated) begin
     if (state_q == SV_KI_PROD) begin
-      shift_q <= shift_sum(gain_i.shift, fstep_q ? frame_log2 : adj_q);
+      shift_q <= fstep_q ? shift_sum(gain_i.shift, frame_log2, '0) :
+          shift_sum(gain_i.shift, adj_q, ki_adj_q);
     end else if (state_q == SV_P_LOW) begin
-      shift_q <= shift_sum(gain_p.shift, adj_q);
+      shift_q <= shift_sum(gain_p.shift, adj_q, kp_adj_q);
     end else if (state_q == SV_KP_HIGH) begin
       shift_q <= cfg_i.recip.shift;
     end
@@ -443,11 +452,19 @@ module vp_servo
   // the accepted frame before it was a re-step on the threshold too
   logic to_restep;
   logic to_fstep;
+  logic err_lock;
+  logic lock_pair;
 
   assign to_restep = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q && err_big &&
       !big_prev_q;
   assign to_fstep = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q && err_big &&
       big_prev_q;
+
+  // The acquire update that completes the lock takes the first hand-over pair
+  assign err_lock = (err_mag[TIME_W-1:THRESH_W+1] == '0) &&
+      (err_low < (THRESH_W + 2)'(cfg_i.lock_thresh));
+  assign lock_pair = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q && lock_last_q &&
+      err_lock;
 
   // ===========================================================================
   // Sequencer
@@ -522,9 +539,17 @@ module vp_servo
       sub_q <= req_i.ref_time;
       corr_q <= req_i.corr;
       adj_q <= req_i.gain_adj;
+      kp_adj_q <= req_i.kp_adj;
+      ki_adj_q <= req_i.ki_adj;
+      lock_last_q <= req_i.lock_last;
       handover_q <= req_i.handover && (req_i.kind == SJ_TRK);
     end else if (err_load_q) begin
       err_q <= err_diff;
+    end
+
+    if (lock_pair) begin
+      kp_adj_q <= LOCK_KP_ADJ;
+      ki_adj_q <= LOCK_KI_ADJ;
     end
 
     if (state_q == SV_CORR_ADD) begin

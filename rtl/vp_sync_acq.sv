@@ -41,7 +41,9 @@ module vp_sync_acq
     output logic      freq_settled_o,
     output logic      cal_go_o,
     output logic      handover_o,
-    output gain_adj_t loop_adj_o
+    output gain_adj_t loop_adj_o,
+    output step_adj_t kp_adj_o,
+    output step_adj_t ki_adj_o
 );
 
   // ===========================================================================
@@ -51,8 +53,8 @@ module vp_sync_acq
   localparam int unsigned M_W = 9;
   localparam int unsigned SUM_W = M_W + 2;
   localparam int unsigned LEN_W = 4;
-  localparam int unsigned HAND_W = 4;
-  localparam logic [HAND_W-1:0] HAND_UPDATES = HAND_W'(12);
+  localparam int unsigned HAND_W = 5;
+  localparam logic [HAND_W-1:0] HAND_LAST = HAND_W'(31);
 
   // ===========================================================================
   // State
@@ -138,13 +140,13 @@ module vp_sync_acq
     hand_d = hand_q;
     hand_on_d = hand_on_q;
 
-    // Hand-over: track updates 0 to 11 use the acquire gains / 2^(1 + h / 4)
+    // Hand-over: track updates 0 to 31 use the acquire gains, stepped down
     if (lock_i) begin
       hand_d = '0;
       hand_on_d = 1'b1;
     end else if (trk_result_i && hand_on_q) begin
       hand_d = hand_q + 1'b1;
-      hand_on_d = (hand_q != HAND_UPDATES - 1'b1);
+      hand_on_d = (hand_q != HAND_LAST);
     end
 
     // Phase step from step mode: the frame of the second window after it takes
@@ -244,13 +246,34 @@ module vp_sync_acq
   end
 
   // ===========================================================================
-  // Outputs
+  // Gain step-down
   // ===========================================================================
 
-  logic [GAIN_ADJ_W:0] loop_adj;
+  // Hand-over update h divides KP by 2^(1 + floor(h / 16)) and KI by 2, 4, 8
+  // and 16 from h = 0, 4, 8 and 16 on.
+  step_adj_t kp_adj;
+  step_adj_t ki_adj;
 
-  assign loop_adj = (GAIN_ADJ_W + 1)'(len_q) +
-      (hand_on_q ? (GAIN_ADJ_W + 1)'(hand_q[HAND_W-1:2]) + 1'b1 : '0);
+  always_comb begin
+    kp_adj = '0;
+    ki_adj = '0;
+    if (hand_on_q) begin
+      kp_adj = hand_q[4] ? step_adj_t'(2) : step_adj_t'(1);
+      if (hand_q[4]) begin
+        ki_adj = step_adj_t'(4);
+      end else if (hand_q[3]) begin
+        ki_adj = step_adj_t'(3);
+      end else if (hand_q[2]) begin
+        ki_adj = step_adj_t'(2);
+      end else begin
+        ki_adj = step_adj_t'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
 
   assign fwait_o = fwait_q;
   assign fstep_due_o = fstep_due_q;
@@ -258,7 +281,9 @@ module vp_sync_acq
   assign freq_settled_o = freq_q;
   assign cal_go_o = cal_go_q;
   assign handover_o = hand_on_q;
-  assign loop_adj_o = loop_adj[GAIN_ADJ_W] ? '1 : loop_adj[GAIN_ADJ_W-1:0];
+  assign loop_adj_o = gain_adj_t'(len_q);
+  assign kp_adj_o = kp_adj;
+  assign ki_adj_o = ki_adj;
 
   // ===========================================================================
   // Assertions
@@ -267,7 +292,7 @@ module vp_sync_acq
   `VP_ASSERT(a_fstep_after_phase_step, fstep_take_i |-> fstep_due_o, clk_i, rst_ni)
   `VP_ASSERT(a_settled_needs_go, freq_settled_o |-> cal_go_o, clk_i, rst_ni)
   `VP_ASSERT(a_fstep_once, fstep_take_i |=> !fstep_due_o, clk_i, rst_ni)
-  `VP_ASSERT_KNOWN(a_outputs_known, {fstep_due_o, freq_settled_o, cal_go_o, loop_adj_o}, clk_i,
-                   rst_ni)
+  `VP_ASSERT_KNOWN(a_outputs_known, {fstep_due_o, freq_settled_o, cal_go_o, loop_adj_o, kp_adj_o,
+                                     ki_adj_o}, clk_i, rst_ni)
 
 endmodule

@@ -23,6 +23,7 @@ module vp_sync_lock
 
     // Outcome
     output logic lock_o,
+    output logic last_o,
     output logic busy_o
 );
 
@@ -186,6 +187,8 @@ module vp_sync_lock
 
   // Lock is reported the cycle after its stage
   assign lock_o = lock_q;
+  // The next small counted result completes the lock
+  assign last_o = (lock_cnt_inc >= {1'b0, count_i});
   assign busy_o = stage_err_q || stage_lock_q || lock_q;
 
   // ===========================================================================
@@ -202,6 +205,6 @@ module vp_sync_lock
   `VP_ASSERT(a_stages_onehot, $onehot0({stage_err_q, stage_lock_q}), clk_i, rst_ni)
   `VP_ASSERT(a_gate_idle_stable, !gate_en |-> idle_stable, clk_i, rst_ni)
 
-  `VP_ASSERT_KNOWN(a_outputs_known, {lock_o, busy_o}, clk_i, rst_ni)
+  `VP_ASSERT_KNOWN(a_outputs_known, {lock_o, last_o, busy_o}, clk_i, rst_ni)
 
 endmodule

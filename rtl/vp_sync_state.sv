@@ -60,7 +60,10 @@ module vp_sync_state
     input  logic      fstep_due_i,
     input  logic      restep_due_i,
     input  logic      handover_i,
+    input  logic      lock_last_i,
     input  gain_adj_t loop_adj_i,
+    input  step_adj_t kp_adj_i,
+    input  step_adj_t ki_adj_i,
     output logic      phase_step_o,
     output logic      fwait_take_o,
     output logic      fstep_take_o,
@@ -392,7 +395,10 @@ module vp_sync_state
       req_d.fstep = 1'b0;
       req_d.restep = 1'b0;
       req_d.handover = handover_i;
+      req_d.lock_last = lock_last_i && res_i.frame.corr_valid && (state_q == ST_ACQUIRE);
       req_d.gain_adj = loop_adj_i;
+      req_d.kp_adj = kp_adj_i;
+      req_d.ki_adj = ki_adj_i;
       req_d.ts = res_i.ts;
       req_d.corr = res_i.frame.corr;
       req_d.ref_time = span_zf_i;

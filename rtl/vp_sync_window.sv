@@ -184,6 +184,7 @@ module vp_sync_window
   logic lock_clear;
   logic lock_reached;
   logic lock_busy;
+  logic lock_last;
   logic loop_result;
   logic lock_counts;
 
@@ -198,6 +199,7 @@ module vp_sync_window
       .lock_count_i(lock_counts),
       .lock_clear_i(lock_clear),
       .lock_o      (lock_reached),
+      .last_o      (lock_last),
       .busy_o      (lock_busy)
   );
 
@@ -220,6 +222,8 @@ module vp_sync_window
   logic      fstep_due;
   logic      freq_settled;
   gain_adj_t loop_adj;
+  step_adj_t kp_adj;
+  step_adj_t ki_adj;
 
   vp_sync_acq u_sync_acq (
       .clk_i         (clk_i),
@@ -248,7 +252,9 @@ module vp_sync_window
       .freq_settled_o(freq_settled),
       .cal_go_o      (cal_go_o),
       .handover_o    (handover),
-      .loop_adj_o    (loop_adj)
+      .loop_adj_o    (loop_adj),
+      .kp_adj_o      (kp_adj),
+      .ki_adj_o      (ki_adj)
   );
 
   // ===========================================================================
@@ -301,7 +307,10 @@ module vp_sync_window
       .fstep_due_i      (fstep_due),
       .restep_due_i     (restep_due),
       .handover_i       (handover),
+      .lock_last_i      (lock_last),
       .loop_adj_i       (loop_adj),
+      .kp_adj_i         (kp_adj),
+      .ki_adj_i         (ki_adj),
       .phase_step_o     (phase_step),
       .fwait_take_o     (fwait_take),
       .fstep_take_o     (fstep_take),
