@@ -124,12 +124,20 @@ Trace Servo::run(const Config &cfg, const Request &req) {
     e_last_ = t.e_full;
   }
 
+  // The update that completes a lock takes the pair of hand-over update 0
+  int kp_adj = req.kp_adj;
+  int ki_adj = req.ki_adj;
+  if (req.kind == kAcquire && !fstep && req.lock_last && mag < static_cast<int64_t>(cfg.lock_thresh & 0xFFFF)) {
+    kp_adj = 1;
+    ki_adj = 1;
+  }
+
   // Steps 4 to 8
   t.e = saturate(e_loop, 18);
-  t.term_i = product_term(ki, adj, t.e);
+  t.term_i = product_term(ki, fstep ? adj : adj + ki_adj, t.e);
   int64_t i_max = static_cast<int64_t>(cfg.i_max & 0x7FFFFFFF);
   integ_ = clamp(integ_ + t.term_i, -i_max, i_max);
-  t.term_p = product_term(kp, adj, t.e);
+  t.term_p = product_term(kp, adj + kp_adj, t.e);
   __int128 p = static_cast<__int128>(cfg.p_nom) + integ_ + t.term_p;
   __int128 pmax = (static_cast<__int128>(1) << period_w_) - 1;
   period_ = static_cast<uint64_t>(p < 0 ? 0 : (p > pmax ? pmax : p));

@@ -34,7 +34,10 @@ struct Request {
   bool     fstep    = false;  // frequency step, acquire jobs only
   bool     restep   = false;  // re-step, step jobs only
   bool     handover = false;  // track job with the acquire gains
-  int      gain_adj = 0;      // L + c, or L_M for a frequency step
+  int      gain_adj = 0;      // L, or L_M for a frequency step
+  int      kp_adj   = 0;      // step-down c_p of KP
+  int      ki_adj   = 0;      // step-down c_i of KI, loop updates only
+  bool     lock_last = false;  // an acquire update with a small error locks
 };
 
 // Intermediate values of one update

@@ -45,6 +45,7 @@ class Bench {
     for (int i = 1; i < argc; ++i)
       if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoul(argv[i] + 6, nullptr, 0);
     rng_.seed(seed * 0x2545F4914F6CDD1Dull + 3);
+    adj_rng_.seed(seed * 0x9E3779B97F4A7C15ull + 5);
     seed_ = seed;
     // Falling reset edge so that the asynchronous reset acts at once
     top_->clk_i = 0;
@@ -241,6 +242,9 @@ class Bench {
     r.ref_time = r.ts - static_cast<uint32_t>(c_f) - static_cast<uint32_t>(e_target);
     if (kind == servo_model::kAcquire || kind == servo_model::kTrack) {
       r.gain_adj = static_cast<int>(coin(0.6) ? irand(3, 12) : irand(0, 31));
+      r.kp_adj = static_cast<int>(adj_rng_() & 7);
+      r.ki_adj = static_cast<int>(adj_rng_() & 7);
+      r.lock_last = (adj_rng_() & 1) != 0;
     }
     if (kind == servo_model::kStep) r.restep = coin(0.5);
     if (kind == servo_model::kTrack) r.handover = coin(0.2);
@@ -268,6 +272,9 @@ class Bench {
     top_->req_restep_i = r.restep;
     top_->req_handover_i = r.handover;
     top_->req_gain_adj_i = static_cast<uint8_t>(r.gain_adj);
+    top_->req_kp_adj_i = static_cast<uint8_t>(r.kp_adj);
+    top_->req_ki_adj_i = static_cast<uint8_t>(r.ki_adj);
+    top_->req_lock_last_i = r.lock_last;
     top_->req_valid_i = 1;
 
     Servo before = *model_;
@@ -367,6 +374,9 @@ class Bench {
     top_->req_restep_i = static_cast<uint8_t>(bits(1));
     top_->req_handover_i = static_cast<uint8_t>(bits(1));
     top_->req_gain_adj_i = static_cast<uint8_t>(bits(5));
+    top_->req_kp_adj_i = static_cast<uint8_t>(adj_rng_() & 7);
+    top_->req_ki_adj_i = static_cast<uint8_t>(adj_rng_() & 7);
+    top_->req_lock_last_i = static_cast<uint8_t>(adj_rng_() & 1);
   }
 
   void tick_after_eval() {
@@ -487,7 +497,11 @@ class Bench {
       for (int dir : {+1, -1, +1}) {
         for (int i = 0; i < 25; ++i) {
           int64_t e = dir * irand(60000, 131000);
-          job(make_request(kind, e, static_cast<uint32_t>(bits(24))), "anti_windup");
+          Request r = make_request(kind, e, static_cast<uint32_t>(bits(24)));
+          r.kp_adj = 0;
+          r.ki_adj = 0;
+          r.lock_last = false;
+          job(r, "anti_windup");
           idle(static_cast<int>(irand(1, 5)));
         }
         int64_t limit = static_cast<int64_t>(c.i_max);
@@ -646,6 +660,7 @@ class Bench {
   std::unique_ptr<Vvp_servo_tb>     top_;
   std::unique_ptr<Servo>            model_;
   std::mt19937_64                   rng_;
+  std::mt19937_64                   adj_rng_;  // step-downs, apart from the other draws
   unsigned long                     seed_ = 1;
   Config                            cfg_;
   int      fine_w_         = 5;

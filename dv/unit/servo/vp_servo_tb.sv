@@ -31,6 +31,9 @@ module vp_servo_tb
     input logic        req_restep_i,
     input logic        req_handover_i,
     input logic [ 4:0] req_gain_adj_i,
+    input logic [ 2:0] req_kp_adj_i,
+    input logic [ 2:0] req_ki_adj_i,
+    input logic        req_lock_last_i,
     input logic [15:0] lock_thresh_i,
     input logic [ 7:0] frame_m_i,
 
@@ -94,6 +97,9 @@ module vp_servo_tb
     req.restep     = req_restep_i;
     req.handover   = req_handover_i;
     req.gain_adj   = req_gain_adj_i;
+    req.kp_adj     = req_kp_adj_i;
+    req.ki_adj     = req_ki_adj_i;
+    req.lock_last  = req_lock_last_i;
   end
 
   vp_servo u_dut (
