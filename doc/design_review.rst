@@ -15,8 +15,9 @@ plan and reported only faults that a failing case shows. A second reading of
 the plan against the requirements added the cases of section 3, the
 protocol model of the chain added those of section 4, and the review of the
 chain redesign those of section 5. The faults found by driving the block at
-its ports against the specification are in section 8. The fixes are part of
-the Violet-PWM Interface Specification.
+its ports against the specification are in section 8, and the reviews of
+two changes made for them in sections 9 and 10. The fixes are part of the
+Violet-PWM Interface Specification.
 
 The covering test names a part of a unit testbench (``unit/NAME part``) or a
 system test (``sys/NAME``), as run by ``make test``.
@@ -515,7 +516,25 @@ test that fails on the RTL before the fix.
      - the assertion checks that an ignored START starts no run and that the
        run goes on or ends with its own event
      - sys/cal_start_last_busy
+   * - F6
+     - P_NOM written in OFF from 320 to 160 cycles at N = 32 with the last
+       phase at g = 31. Its valley planned at the old period lay past the next
+       two reference valleys, so its valley queue overflowed and was flushed.
+     - minor
+     - a phase leaves out a valley while the one queued before it lies at or
+       after the reference valley that starts its period, which bounds the
+       queue at three (section 7.3)
+     - sys/pnom_shrink_off
    * - F7
+     - PHASE_CFG.BASE written from NPH − 1 to 0 while only phase 0 ran. Phase
+       0 slewed toward 0 at T/64 per period while phases 1 to NPH − 1 started
+       at once at their targets, so it crossed them.
+     - serious
+     - phases that a BASE write makes active start only once every phase
+       that stays active sits at its target, and never in the first plan
+       that takes the new BASE (section 8.1)
+     - sys/base_write_running, unit/planner base_write_down
+   * - F8
      - ``dn_rx_en_o`` was decoded from a binary state, whose transitions from
        state 1 to 2 and from 7 to 8 pass through the decoded value 3 and can
        pulse the front-end enable.
@@ -524,6 +543,17 @@ test that fails on the RTL before the fix.
        output port comes straight from a flop (section 2)
      - elaboration check of flop-driven ports (``make elab``)
    * - F9
+     - At 2 MHz with M = 221, 2 of 30 draws of jitter and crystal offset
+       tracked at 265 and 282 ps RMS against 250 ps. The frequency step left
+       up to 6 fine steps of drift per frame, the update that completed the
+       lock copied nearly all of its frame's jitter into the phase, and the
+       hand-over cut both gains alike.
+     - serious
+     - the update that completes the lock uses half of both acquire gains,
+       and a 32-update hand-over steps KI down faster than KP (sections 5.3
+       and 6.1)
+     - sys/range_m221_draws
+   * - F10
      - The round trip of a hop calibration holds the launch delay of
        ``up_tx_o`` where a forwarded frame holds that of ``dn_tx_o``. Half
        their difference stays in every hop delay, with one sign along a
@@ -533,4 +563,128 @@ test that fails on the RTL before the fix.
        ±50 ps at both corners, and section 12.4 lists it with the share of
        the line drivers and TDC paths
      - ``make pnr`` (launch skew rows)
+
+9 Planner change review
+=======================
+
+The rules for a PHASE_CFG.BASE write while phases run and for the valleys
+left out after a shorter period word were read by one reviewer with only the
+requirements and the changed specification. The faults found are listed
+below. The first form held every added phase until the phases of its module
+had landed. It was narrowed to the phases that a BASE write makes active, so
+the starts of a phase-count change are those of section 8.3.
+
+.. list-table:: Planner change
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - P1
+     - A module locks while the chain re-spreads from N = 4 to 8 (NPH = 4,
+       T = 240 cycles, M = 9). It took N = 8 at once in ACQUIRE, runs its
+       added phases from about k_a + 10 instead of k_a + 26, and the moving
+       g = 3 of the module above lands on its g = 4 at k_a + 15.
+     - serious
+     - not fixed: the claims of the first form are withdrawn, and the case is
+       a known issue of the README
+     - none
+   * - P2
+     - The period shrinks by 20 % during a re-spread from N = 8 to 32. A
+       moving phase keeps its offset in fine steps, so g = 7 reaches an
+       offset above T, loses valleys, wraps past g = 0 and lands only at
+       k_a + 55.
+     - serious
+     - not fixed: movers would have to be held as a fraction of the period.
+       A known issue of the README
+     - none
+   * - P3
+     - P_NOM written from 1,000 to 700 cycles in TRACK with the gates on.
+       Phase g = 3 leaves out a valley, its period lasts 1,175 cycles and its
+       offset moves by 225 cycles against T/64. A write from 1,000 to 950
+       moves it by 37.5 cycles against 14.8.
+     - serious
+     - section 15 reads "at or below the offset". The offset move of a
+       P_NOM write while the gates run is not fixed and is a known issue of
+       the README
+     - sys/pnom_shrink_off (gates off only)
+   * - P4
+     - N from 32 to 3 and then to 5 a period later. D_rest is 0 because the
+       first change added no phases, so the new phases start at k_2 + 19
+       while a phase of the first change lands only at k_2 + 20.
+     - minor
+     - not fixed: D_rest counts only added phases (section 8.3). A known
+       issue of the README
+     - none
+   * - P5
+     - N from 0 to 4 in TRACK. The first form held every start for one
+       period, against the plan made at once of section 8.1.
+     - minor
+     - the hold applies only to phases that a BASE write makes active
+     - unit/planner base_write_in_respread, sys/respread_3_8
+   * - P6
+     - BASE from 8 to 4 at N = 8 with no phase running. The period of the
+       first start was not defined for a BASE write.
+     - minor
+     - k_w is the first plan that takes the new BASE, and the earliest start
+       is period k_w + 1 (section 8.1)
+     - unit/planner base_write_none_running
+   * - P7
+     - BASE from 4 to 0 with GATE_EN clear. Read with the RUNNING bit, the
+       phases made active would start while phase 0 still moves, and cross
+       it once the gates run.
+     - minor
+     - the hold waits for every phase that stays active, whether its gates
+       run or not (section 8.1)
+     - sys/base_write_running
+
+10 Lock gain review
+===================
+
+The gain rule around lock, made for tracking at long frames, was read by one
+reviewer with only the requirements and the changed specification. Its
+first form gave half KP_ACQ to every update while the lock count was above 0.
+The faults found are listed below, with the fix now in the specification.
+
+.. list-table:: Lock gains
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - G1
+     - M = 1, LOCK_COUNT = 15, reset gains, 8 fine steps per period left
+       after the re-step. Runs of half-KP updates after each restart let the
+       error swing between ±36 and ±39 fine steps without locking, and 5 to
+       11 % of noisy cold starts at M = 1, 2 and 9 miss 200 periods.
+     - serious
+     - only the update that completes the lock takes the reduced gains,
+       those of hand-over update 0 (section 5.3)
+     - sys/range_m221_draws, sys/lock_cold_m8, sys/lock_cold_m16
+   * - G2
+     - The gains and the hand-over index of an update in HOLDOVER, and of
+       TRACK after HOLDOVER, were not given.
+     - serious
+     - h counts every update after lock in TRACK and HOLDOVER and is cleared
+       only by a lock. LOS, OFF and reset end the hand-over (section 5.3)
+     - sys/holdover_16
+   * - G3
+     - Whether the count is read before or after its own update, a LOCK
+       write in ACQUIRE and a LOCK_COUNT written below the count were not
+       given.
+     - minor
+     - the count before the update decides, lock is taken at a count of
+       LOCK_COUNT or more, and section 15 lists the LOCK write
+     - unit/servo
+   * - G4
+     - The state table gave the track gains for TRACK, against the hand-over.
+     - minor
+     - the table names the hand-over gains (section 5.1)
+     - none
 
