@@ -828,6 +828,16 @@ is T_i(k) = V_i(k+1) − V_i(k), which includes any offset step. The shadow
 registers of a phase (duty, mode, dead times, minimum pulse, offset) load
 only at the phase's valley.
 
+The offset of V_i(k+1) is planned from int(P(k)) (section 8.1), while V_i(k)
+was planned from int(P(k − 1)). A period word shorter than the one before it
+by more than T/N, as after a P_NOM write, can therefore leave V_i(k) at or
+after int(Z(k+1)). The carrier then leaves out V_i(k+1), and every later
+V_i(m) for which V_i(k) is not before int(Z(m)). Period k of the phase runs
+from V_i(k) to the first valley V_i(m) that is kept, with T = int(P(m − 1))
+in section 10.1. Each valley thus lies after the one before it, and a phase
+never has more than three valleys waiting for their commit point or shadow
+load.
+
 A phase step (section 6.3) moves every later valley. The first reference
 record after the step that does not continue the previous one empties the
 valley queue of every phase, and a valley whose commit point has already
@@ -1653,6 +1663,9 @@ resource is listed below.
    ends                                   cycle
    write of PHASE_CFG.BASE in the cycle   the plan uses the old BASE, and the new one
    of a plan's record (section 8.1)       applies from the next plan
+   P_NOM write that shortens the period   the phase leaves out valleys until its last
+   below the offset of a phase            valley lies before the reference valley
+                                          that starts the next one (section 7.3)
    duty beat in the cycle of a fault or   the beat is staged as in any other cycle. A
    while a phase is forced off            fault, LOS, OFF or a cleared GATE_EN leaves
                                           the staged duties unchanged
