@@ -892,12 +892,22 @@ takes a phase step, a re-step or a frequency step, that cycle is S + 7, where
 S is the cycle of the step (section 7.2). A count taken after a record applies
 from the next plan. The plan runs phase i when g < N for that N, except that
 in a re-spread an added phase runs only from the period k_a + D in which it
-starts (section 8.3), while a shed phase leaves at k_a. PHASE_STATUS.ACTIVE
-shows the phases that the last plan runs, in every state, from 8 cycles after
-the cycle of its record until the same cycle of the next plan. For the record
-of a commit point this is 12 cycles after the cycle that the commit point
-ends, that is 36 cycles before the cycle that holds Z(k). Whether a phase has
-gates running is shown in PHASE_STATUS.RUNNING (section 10.3).
+starts (section 8.3), while a shed phase leaves at k_a.
+
+A PHASE_CFG.BASE write changes g of every local phase from the next plan on.
+A plan made at once places every active phase at its new target. In a plan
+that re-spreads, a running phase whose new g is below N keeps running and
+moves to its new target at T >> 6 per period, a running phase whose new g is
+N or more leaves as a shed phase does, and a phase that the write makes
+active starts as an added phase does (section 8.3). The running phases move
+by the same number of global positions, so they keep their order.
+
+PHASE_STATUS.ACTIVE shows the phases that the last plan runs, in every state,
+from 8 cycles after the cycle of its record until the same cycle of the next
+plan. For the record of a commit point this is 12 cycles after the cycle that
+the commit point ends, that is 36 cycles before the cycle that holds Z(k).
+Whether a phase has gates running is shown in PHASE_STATUS.RUNNING (section
+10.3).
 
 8.2 Phase-count commands
 ------------------------
@@ -947,8 +957,9 @@ never wraps through T, and land on the target with the last, shorter step.
 The offset of period k + 1 is computed at the reference commit point of
 period k, and period k_a already takes the first step. A command armed after
 the reference commit point of the last period before its boundary still
-applies its N at that boundary, and its re-spread starts one period later. Newly added phases start at their own targets in period
-k_a + D, with
+applies its N at that boundary, and its re-spread starts one period later.
+Newly added phases start at their own targets in period k_a + D, or later as
+given below, with
 
 .. code-block:: text
 
@@ -958,8 +969,16 @@ k_a + D, with
 where D_rest is the number of periods still to wait before the start of the
 phases of a re-spread that is still in progress, or 0. Phases of the earlier
 re-spread that have not started yet start with the new ones. Every module
-computes D from N_old and N_new alone, so the starts agree across the chain.
-A change from 8 to 3 has no added phases and completes within 27 periods.
+computes D from N_old and N_new alone. A change from 8 to 3 has no added
+phases and completes within 27 periods.
+
+An added phase, and a phase that a PHASE_CFG.BASE write makes active, starts
+only in a plan in which every phase of the module that keeps running sits at
+its own target, and no earlier than period k_a + D of a re-spread in
+progress. The first period of a change starts no phase. A phase therefore
+never starts in the path of one that is still moving. When the running
+phases sit at their targets as a change applies, they have all reached their
+new targets by period k_a + D, so the starts agree across the chain.
 
 D_rest counts only while phases added by the earlier change (its global
 indices N_old to N_new − 1 that are below the new N) are still to start,
@@ -1663,6 +1682,11 @@ resource is listed below.
    ends                                   cycle
    write of PHASE_CFG.BASE in the cycle   the plan uses the old BASE, and the new one
    of a plan's record (section 8.1)       applies from the next plan
+   write of PHASE_CFG.BASE while phases   running phases move to their new targets at
+   run                                    T >> 6 per period, and the phases that the
+                                          write makes active start once the running
+                                          ones have reached theirs (sections 8.1 and
+                                          8.3)
    P_NOM write that shortens the period   the phase leaves out valleys until its last
    below the offset of a phase            valley lies before the reference valley
                                           that starts the next one (section 7.3)
