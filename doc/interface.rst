@@ -530,14 +530,38 @@ below the threshold and is removed by the loop.
 
 Only updates of frames with CORR_VALID set count toward LOCK_COUNT, and a
 step, a re-step, a miss and an update with \|e\| ≥ LOCK_THRESH restart the
-count. The first 12 updates in TRACK after lock hand the gains over. Update h
-of them (h = 0 to 11) uses the acquire gains divided by 2^(1 + floor(h/4)),
-and later updates use the track gains (section 6.1). The loop so keeps
-pulling in the frequency for 12 frames after lock while its gains step down,
-and the integrator carries little noise into the track gains. A lock count
-of a few frames cannot tell a frequency error of a few ppm from the noise of
-the phase error, and the track gains alone would take some 40 frames to
-remove it.
+count. An update in ACQUIRE while the count is above 0 uses KP_ACQ divided by
+2 and the whole KI_ACQ. At most LOCK_COUNT − 1 updates in a row do so,
+because each of them either counts or restarts the count (a frame whose
+CORR_VALID differs takes a re-step). The first 32 updates in TRACK after lock
+hand the gains over, and later updates use the track gains (section 6.1).
+The hand-over divides the acquire gains as listed below.
+
+.. table:: Hand-over gains
+
+   ==========  ===========  ===========
+   Update h    KP_ACQ by    KI_ACQ by
+   ==========  ===========  ===========
+   0 .. 3      2            2
+   4 .. 7      2            4
+   8 .. 15     2            8
+   16 .. 31    4            16
+   ==========  ===========  ===========
+
+The frequency step measures the drift of two frames from two timestamps, so
+the frequency error that it leaves grows with the timestamp noise, and the
+few acquire updates before lock remove only part of it. A lock count of a few
+frames cannot tell that error from the noise of the phase error. The updates
+that complete a lock halve their proportional gain, so they copy half of
+their timestamp noise into the phase instead of nearly all of it where M + n
+lies just below a power of two (section 6.2), while the integral gain keeps
+pulling in the frequency. The hand-over then goes on for 32 frames. Its
+integral gain halves each time h doubles from 4, and its proportional gain
+falls more slowly, as in a least-squares fit of phase and frequency over a
+growing span, so the loop stays damped while its gains step down. The track
+gains alone would take some 40 frames to remove the error left at lock. The
+error shows most at long frames, such as M = 221 at 2 MHz, where a frame
+lasts 110 µs.
 
 FREQ_SETTLED is cleared when a phase step is taken from ACQUIRE before the
 step or from LOS, and on entry to LOS or OFF. A re-step leaves it unchanged.
@@ -588,10 +612,10 @@ minus infinity unless stated.
    4     e = e_full saturated to 18 bits signed
    5     term_i = (KI.MANT · e) shifted left by 24 − S_i (right when
          negative), saturated to 48 bits signed, with
-         S_i = min(KI.SHIFT + L + c, 63)
+         S_i = min(KI.SHIFT + L + c_i, 63)
    6     I = clamp(I + term_i, −I_MAX, +I_MAX)
    7     term_p = (KP.MANT · e) shifted the same way with
-         S_p = min(KP.SHIFT + L + c, 63)
+         S_p = min(KP.SHIFT + L + c_p, 63)
    8     P = P_NOM + I + term_p, clamped to 0 .. 2^PERIOD_W − 1
    9     y = ((I >>> 14) saturated to 18 bits · RECIP.MANT) >>> RECIP.SHIFT,
          saturated to 18 bits signed
@@ -608,7 +632,9 @@ because I_MAX is 31 bits. y is the frequency estimate I / P_NOM with an LSB of
 
 The acquire gains apply in ACQUIRE and in the hand-over updates of section
 5.3, the track gains in the rest of TRACK. L is the gain normalization of
-section 6.2, and c is 1 + floor(h/4) in hand-over update h and 0 otherwise. The
+section 6.2. In hand-over update h, c_p = 1 + floor(h/16) and c_i = 1 + s,
+where s is the bit length of floor(h/4). In an update in ACQUIRE while the
+lock count is above 0, c_p = 1 and c_i = 0. Both are 0 otherwise. The
 frequency step runs steps 1 to 9 with e = e_full − e_last saturated to 18
 bits, KI.MANT = R(M) = round(2^(17 + L_M) / M), S_i = 18 + L_M and term_p = 0,
 where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so grows by e/(2M)
@@ -681,7 +707,7 @@ the servo divides its gains by 2^L, the power of two above M + n:
 The servo result is staged within SERVO_MAX_CYCLES of the report, so the
 update applies at the commit point of valley n or n + 1 after the boundary, d
 is n or n + 1, and 2^L ≥ M + d. The gain per frame is then
-KP.MANT·2^-(KP.SHIFT + c)·M / 2^L, between 1/(2·(1 + d/M)) and 1/(1 + d/M) of
+KP.MANT·2^-(KP.SHIFT + c_p)·M / 2^L, between 1/(2·(1 + d/M)) and 1/(1 + d/M) of
 the register value, and it falls as the delay grows. The verification plan's
 dlsim script builds the state-space form of this model.
 
@@ -690,8 +716,12 @@ KI.MANT·2^-KI.SHIFT are the register values before normalization. Every
 closed-loop pole must lie inside the unit circle for every M with M·T_cycles ≥
 2,048, every d ≤ M + ceil(1064 / T_cycles) with T_cycles from 240 to 4,800,
 and both choices of L. Acquire gains must keep the largest pole at or below
-0.99 over that range. The hand-over gains are the acquire gains divided by 2
-to 8, which keeps every pole inside the unit circle. Track gains must keep the
+0.99 over that range. Every pair of hand-over gains of section 5.3 must keep
+every pole inside the unit circle over the same range, and with the reset
+acquire gains the largest hand-over pole is 0.977. The pair with KP_ACQ
+divided by 2 that completes a lock needs no pole bound, because it runs for at
+most LOCK_COUNT − 1 updates in a row. With the reset gains its largest pole
+magnitude over the range is 1.013 (M = 2, d = 4). Track gains must keep the
 two slowest poles at or above 0.9 at M = 8 and M = 16 with d ≤ 10, which sets
 the loop bandwidth that filters the edge jitter. The reset gains give the
 poles listed below.
