@@ -24,6 +24,15 @@ int64_t round_div(int64_t num, int64_t den) {
 
 int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(value)); }
 
+unsigned bit_length(int64_t value) {
+  unsigned bits = 0;
+  while (value) {
+    ++bits;
+    value >>= 1;
+  }
+  return bits;
+}
+
 }  // namespace
 
 const char* event_name(unsigned bit) {
@@ -900,14 +909,6 @@ void BlockModel::shift_phase(int64_t cycle, int32_t e_full) {
 // window's boundary, included, to the cycle of the report
 unsigned BlockModel::gain_norm(const Pending& p) {
   const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
-  auto bits = [](int64_t x) {
-    unsigned b = 0;
-    while (x) {
-      ++b;
-      x >>= 1;
-    }
-    return b;
-  };
   // Valleys from the window's boundary up to report cycle r
   auto valleys_to = [&](int64_t r) {
     int64_t n = next_occur_ - window_k_;
@@ -917,7 +918,7 @@ unsigned BlockModel::gain_norm(const Pending& p) {
     for (int64_t k = next_occur_; k <= last_index(); ++k) {
       if (cycle_of(valley(k).z_int()) <= r) ++n;
     }
-    return bits(m + std::max<int64_t>(0, n));
+    return bit_length(m + std::max<int64_t>(0, n));
   };
 
   // A valley inside the report span can fall either side of R
@@ -1067,7 +1068,9 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   const int64_t hi = p.report + kReportSlack;
   const unsigned norm = gain_norm(p);
   if (state_ == kAcquire) {
-    servo_job(lo, hi, p, false, window_.zf, norm);
+    // An update while the lock count is above 0 may complete the lock, so it halves KP only
+    const unsigned c_p = lock_count_ > 0 ? 1 : 0;
+    servo_job(lo, hi, p, false, window_.zf, norm + c_p, norm);
     have_last_e_ = true;
     if (f.corr_valid && std::abs(r.e) < thresh) {
       ++lock_count_;
@@ -1087,12 +1090,14 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
     return;
   }
   if (f.corr_valid) {
-    // The first 12 updates after lock use the acquire gains divided by 2^(1 + floor(h/4))
-    if (handover_ < 12) {
-      servo_job(lo, hi, p, false, window_.zf, norm + 1 + handover_ / 4);
+    // Hand-over: KP_ACQ by 2^c_p and KI_ACQ by 2^c_i in update h after lock
+    if (handover_ < kHandover) {
+      const unsigned c_p = 1 + handover_ / 16;
+      const unsigned c_i = 1 + bit_length(handover_ / 4);
+      servo_job(lo, hi, p, false, window_.zf, norm + c_p, norm + c_i);
       ++handover_;
     } else {
-      servo_job(lo, hi, p, true, window_.zf, norm);
+      servo_job(lo, hi, p, true, window_.zf, norm, norm);
     }
     state_ = kTrack;
     misses_ = 0;
@@ -1104,19 +1109,19 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
 }
 
 void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf,
-                           unsigned norm) {
+                           unsigned norm_p, unsigned norm_i) {
   const Frame& f = p.dec.frame;
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
                                     static_cast<unsigned>(fine_w_));
-  auto gain = [&](uint32_t addr) {
+  auto gain = [&](uint32_t addr, unsigned norm) {
     Gain g;
     g.mant = regs_.at(addr) & 0x3FFFF;
-    g.shift = std::min<unsigned>(((regs_.at(addr) >> 24) & 0x3F) + (addr == reg::kRecip ? 0 : norm), 63);
+    g.shift = std::min<unsigned>(((regs_.at(addr) >> 24) & 0x3F) + norm, 63);
     return g;
   };
-  const Gain kp = gain(track ? reg::kKpTrk : reg::kKpAcq);
-  const Gain ki = gain(track ? reg::kKiTrk : reg::kKiAcq);
-  const Gain recip = gain(reg::kRecip);
+  const Gain kp = gain(track ? reg::kKpTrk : reg::kKpAcq, norm_p);
+  const Gain ki = gain(track ? reg::kKiTrk : reg::kKiAcq, norm_i);
+  const Gain recip = gain(reg::kRecip, 0);
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_update(servo_, r.e, kp, ki, p_nom, regs_.at(reg::kIMax), recip, period_w_);
   y_log_.push_back({cycle_lo, servo_.freq_est});

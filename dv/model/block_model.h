@@ -50,6 +50,7 @@ constexpr int64_t kArmAfterStep = 6;        // or in S + 6 when the frame takes 
 constexpr int64_t kLockShown = 23;          // TRACK and LOCKED read from D + 23 of the locking update
 constexpr int64_t kFaultOff = 6;
 constexpr int64_t kLosOff = 4;
+constexpr unsigned kHandover = 32;          // updates after lock with the acquire gains stepped down
 
 enum SyncState : unsigned { kOff = 0, kAcquire = 1, kTrack = 2, kHoldover = 3, kLos = 4 };
 
@@ -284,7 +285,8 @@ class BlockModel {
   void enter_off(int64_t cycle);
   void raise(unsigned ev, int64_t cycle);
   void count(unsigned idx);
-  void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf, unsigned norm);
+  void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf, unsigned norm_p,
+                 unsigned norm_i);
 
   // Planner and phases
   void arm_command(const Frame& f, int64_t from);
@@ -348,7 +350,7 @@ class BlockModel {
   bool freq_stepped_ = false;  // the frame after the phase step has taken the frequency step
   unsigned acq_updates_ = 0;   // acquire updates since the frequency step
   int32_t e_last_ = 0;         // e_full of the last loop update, 0 after a phase or frequency step
-  unsigned handover_ = 0;      // updates since lock, up to 12
+  unsigned handover_ = 0;      // updates since lock, up to kHandover
   bool after_freq_step_ = false;  // the next accepted frame takes a re-step
   bool a_set_ = false;            // the first window after the phase step has set A
   bool thresh_restep_ = false;    // the last accepted frame took a re-step on the threshold
