@@ -186,6 +186,8 @@ void BlockModel::reset() {
   mismatch_pending_ = false;
   plan_.assign(nph_, PlanPhase());
   plan_n_ = 0;
+  plan_base_ = 0;
+  placement_ = Placement{};
   start_waiting_ = false;
   start_k_ = 0;
   waiting_low_ = 0;
@@ -547,6 +549,12 @@ void BlockModel::advance(int64_t cycle) {
       kind = 6;
     }
 
+    // Reference record
+    if (placement_.pending && placement_.record < best) {
+      best = placement_.record;
+      kind = 7;
+    }
+
     if (kind < 0 || best > cycle) break;
     const int64_t at = std::max(best, now_);
     now_ = at;
@@ -569,6 +577,7 @@ void BlockModel::advance(int64_t cycle) {
         if (k >= base_ + 1 && k <= last_index()) compute_offsets(k, best);
         break;
       }
+      case 7: place_phases(); break;
       default: break;
     }
   }
@@ -1374,26 +1383,28 @@ void BlockModel::plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64
   const int64_t rest = start_waiting_ && start_k_ > k_first ? start_k_ - k_first : 0;
   const int64_t delay = ((64 * (low - 1) * std::llabs(recip(n_new) - recip(n_old))) >> 30) + 2 + rest;
   const unsigned waiting_low = start_waiting_ ? std::min(waiting_low_, n_old) : n_old;
-  const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
-  for (unsigned i = 0; i < nph_; ++i) {
-    const unsigned g = base + i;
-    PlanPhase& p = plan_[i];
-    if (g >= n_new) {
-      p.started = false;
-      p.waiting = false;
-    } else if (p.started && g < std::min(n_old, n_new)) {
-      p.waiting = false;
-    } else if (g >= waiting_low) {
-      p.started = false;
-      p.waiting = true;
-    }
-  }
+  placement_.changes.push_back(n_new);
   start_waiting_ = waiting_low < n_new;
   waiting_low_ = waiting_low;
   start_k_ = k_first + delay;
   rec.k_start = start_waiting_ ? start_k_ : -1;
   plan_n_ = n_new;
   respread_log_.push_back(rec);
+}
+
+// Running phases below n keep running, phases at or past n leave, and the
+// other phases below n wait for their start (sections 8.1 and 8.3)
+void BlockModel::plan_phases(unsigned n) {
+  const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
+  for (unsigned i = 0; i < nph_; ++i) {
+    PlanPhase& p = plan_[i];
+    if (base + i >= n) {
+      p.started = false;
+      p.waiting = false;
+    } else {
+      p.waiting = !p.started;
+    }
+  }
 }
 
 int64_t BlockModel::target_offset(unsigned phase, int64_t t_ref, unsigned n) const {
@@ -1423,6 +1434,7 @@ bool BlockModel::locked_for_plan(int64_t record) {
 // Offsets of period k_next, planned from the record of the reference commit point of
 // period k_next - 1 or from a step record
 void BlockModel::compute_offsets(int64_t k_next, int64_t record) {
+  place_phases();
   const int64_t cycle = record - kRefRecord;
   const int64_t t_ref = static_cast<int64_t>(valley(k_next - 1).period >> 24);
   Valley& v = valley(k_next);
@@ -1474,31 +1486,71 @@ void BlockModel::compute_offsets(int64_t k_next, int64_t record) {
   }
 
   if (start_waiting_ && k_next >= start_k_) start_waiting_ = false;
+
+  // The phases follow the BASE of the record's cycle, so a reference record is placed when it arrives
+  placement_.pending = true;
+  placement_.k = k_next;
+  placement_.record = record;
+  placement_.t_ref = t_ref;
+  placement_.placed = placed;
+  placement_.n_shown = n_shown;
+  if (record <= now_) place_phases();
+}
+
+// Phases and offsets of a plan from the BASE that PHASE_CFG holds in the cycle of its record
+void BlockModel::place_phases() {
+  if (!placement_.pending) return;
+  placement_.pending = false;
+  const int64_t k_next = placement_.k;
+  const int64_t record = placement_.record;
+  const int64_t t_ref = placement_.t_ref;
+  const bool placed = placement_.placed;
+  Valley& v = valley(k_next);
+  for (unsigned n : placement_.changes) plan_phases(n);
+  placement_.changes.clear();
+
+  // A BASE write re-spreads as a change of N does, from the plan that first takes it
   const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
-  v.active = 0;
+  const bool base_change = base != plan_base_;
+  plan_base_ = base;
+  if (!placed && base_change) plan_phases(plan_n_);
+
+  // Running phases slew
+  bool landed = true;
+  std::vector<int64_t> target(nph_);
   for (unsigned i = 0; i < nph_; ++i) {
     PlanPhase& p = plan_[i];
-    const int64_t target = target_offset(i, t_ref, plan_n_);
+    target[i] = target_offset(i, t_ref, plan_n_);
     if (placed) {
       p.started = base + i < plan_n_;
       p.waiting = false;
-      p.off = target;
-    } else if (p.waiting && k_next >= start_k_) {
-      p.waiting = false;
-      p.started = true;
-      p.off = target;
+      p.off = target[i];
     } else if (p.started) {
       const int64_t step = t_ref >> 6;
-      const int64_t diff = target - p.off;
-      p.off = std::llabs(diff) <= step ? target : p.off + (diff > 0 ? step : -step);
+      const int64_t diff = target[i] - p.off;
+      p.off = std::llabs(diff) <= step ? target[i] : p.off + (diff > 0 ? step : -step);
+      if (p.off != target[i]) landed = false;
+    }
+  }
+
+  // Waiting phases start once every running phase sits at its target, never in
+  // the first period of a change and not before k_a + D
+  const bool may_start = !placed && landed && !base_change && k_next >= start_k_;
+  v.active = 0;
+  for (unsigned i = 0; i < nph_; ++i) {
+    PlanPhase& p = plan_[i];
+    if (p.waiting && may_start) {
+      p.waiting = false;
+      p.started = true;
+      p.off = target[i];
     }
     v.offset[i] = p.off;
     if (p.started) v.active |= 1u << i;
   }
   if (trace && v.active != active_log_.back().second) {
     std::printf("  model %s plan record %lld period %lld active 0x%02x N %u plan N %u state %s locked %d\n",
-                name.c_str(), static_cast<long long>(record), static_cast<long long>(k_next), v.active, n_shown,
-                plan_n_, state_name(state_), locked_);
+                name.c_str(), static_cast<long long>(record), static_cast<long long>(k_next), v.active,
+                placement_.n_shown, plan_n_, state_name(state_), locked_);
   }
   active_log_.push_back({record + kActiveAfterRecord, v.active});
   if (active_log_.size() > 4) active_log_.pop_front();
@@ -1540,6 +1592,7 @@ bool BlockModel::phase_wants_run(unsigned i, int64_t cycle, uint32_t active) con
 }
 
 void BlockModel::commit_phase(unsigned i, int64_t k, int64_t cycle) {
+  place_phases();
   PhaseRun& run = phases_[i];
   run.next_k = k + 1;
   const Valley& v = valley(k);

@@ -295,6 +295,8 @@ class BlockModel {
   void change_n(unsigned n_new, int64_t k, int64_t cycle);
   std::vector<unsigned> changes_due(unsigned seq, int64_t record) const;
   void plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64_t cycle);
+  void plan_phases(unsigned n);
+  void place_phases();
   int64_t target_offset(unsigned phase, int64_t t_ref, unsigned n) const;
   bool locked_for_plan(int64_t record);
   void compute_offsets(int64_t k_next, int64_t record);
@@ -408,6 +410,19 @@ class BlockModel {
   };
   std::vector<PlanPhase> plan_;
   unsigned plan_n_ = 0;
+  unsigned plan_base_ = 0;  // BASE that the last plan took
+
+  // Plan whose phases are placed in the cycle of its record
+  struct Placement {
+    bool pending = false;
+    int64_t k = 0;
+    int64_t record = 0;
+    int64_t t_ref = 0;
+    bool placed = false;
+    unsigned n_shown = 0;
+    std::vector<unsigned> changes;  // counts of the re-spreads the plan starts, in order
+  };
+  Placement placement_;
   bool start_waiting_ = false;
   int64_t start_k_ = 0;
   unsigned waiting_low_ = 0;
