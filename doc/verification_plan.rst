@@ -534,3 +534,9 @@ hold end. When a FRAME write reaches the period index of a valley already
 added, the model renumbers that valley but keeps the offsets planned for it.
 Both were found by reading the specification against the model, not by a
 failing test.
+
+The model does not leave out the valleys of a phase that a period word
+shorter than the one before it by more than T/N drops (section 7.3 of the
+specification). Gate edges are affected only when P_NOM is written while the
+gates run, which no test does, and the model counts such a valley of a
+running phase as a timing ambiguity.

@@ -1604,6 +1604,16 @@ void BlockModel::commit_phase(unsigned i, int64_t k, int64_t cycle) {
   const PhaseSetting s = setting_at(i, cycle);
   std::vector<LegEdge> out;
 
+  // The carrier leaves out the next valley when this one lies at or after the next
+  // reference valley (section 7.3). The model does not place the longer period that follows.
+  if (wants && t0 >= vn.z_int()) {
+    ++ambiguities_;
+    char text[160];
+    std::snprintf(text, sizeof(text), "phase %u valley at fine %lld leaves out the next one while it runs", i,
+                  static_cast<long long>(t0));
+    notes_.push_back(text);
+  }
+
   // A commit point within the report span of the cycle from which LOCKED reads can start the
   // phase or not, so that start is not checked, nor a low-side turn-on that it leaves past t1
   const int64_t lock_reads = lock_cycle_ + kDecideAfterReport + kLockShown;
