@@ -20,17 +20,6 @@ struct RangeCase {
   double track_periods;  // tracked periods measured after lock
 };
 
-// Nominal period and its reciprocal
-void program_period(Env& env, Dut& d, double period_cycles) {
-  const uint32_t p_nom = static_cast<uint32_t>(period_cycles) << d.fine_w;
-  int recip_shift = 0;
-  while (std::ldexp(1.0, 18 + recip_shift + 1) / p_nom < 262143.0) ++recip_shift;
-  const uint32_t recip = static_cast<uint32_t>(std::lround(std::ldexp(1.0, 18 + recip_shift) / p_nom));
-  env.write(d, reg::kPNomFrac, 0);
-  env.write(d, reg::kPNomInt, p_nom);
-  env.write(d, reg::kRecip, (static_cast<uint32_t>(recip_shift) << 24) | recip);
-}
-
 // =============================================================================
 // One module at a carrier frequency and frame length
 // =============================================================================
