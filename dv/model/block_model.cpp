@@ -151,7 +151,7 @@ void BlockModel::reset() {
   freq_stepped_ = false;
   acq_updates_ = 0;
   e_last_ = 0;
-  handover_ = 0;
+  handover_ = kHandover;
   a_set_ = false;
   after_freq_step_ = false;
   thresh_restep_ = false;
@@ -1077,18 +1077,20 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   const int64_t hi = p.report + kReportSlack;
   const unsigned norm = gain_norm(p);
   if (state_ == kAcquire) {
-    // An update while the lock count is above 0 may complete the lock, so it halves KP only
-    const unsigned c_p = lock_count_ > 0 ? 1 : 0;
-    servo_job(lo, hi, p, false, window_.zf, norm + c_p, norm);
+    // Only the update that completes the lock takes the gains of hand-over update 0
+    const unsigned need = (regs_.at(reg::kLock) >> 16) & 0xF;
+    const bool counting = f.corr_valid && std::abs(r.e) < thresh;
+    const bool completes = counting && lock_count_ + 1 >= need;
+    const unsigned c = completes ? 1 : 0;
+    servo_job(lo, hi, p, false, window_.zf, norm + c, norm + c);
     have_last_e_ = true;
-    if (f.corr_valid && std::abs(r.e) < thresh) {
+    if (counting) {
       ++lock_count_;
     } else if (std::abs(r.e) >= thresh) {
       lock_count_ = 0;
     }
     misses_ = 0;
-    const unsigned need = (regs_.at(reg::kLock) >> 16) & 0xF;
-    if (lock_count_ >= need) {
+    if (completes) {
       state_ = kTrack;
       locked_ = true;
       lock_cycle_ = cycle;
@@ -1238,6 +1240,7 @@ void BlockModel::enter_los(int64_t cycle, bool at_hold_end) {
   locked_ = false;
   freq_settled_ = false;
   stepped_ = false;
+  handover_ = kHandover;
   los_cycle_ = cycle;
   raise(kEvLos, cycle);
   window_active_ = false;
@@ -1251,6 +1254,7 @@ void BlockModel::enter_off(int64_t cycle) {
   locked_ = false;
   freq_settled_ = false;
   stepped_ = false;
+  handover_ = kHandover;
   window_active_ = false;
   next_window_k_ = -1;
   servo_ = {};

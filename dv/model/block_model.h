@@ -352,7 +352,7 @@ class BlockModel {
   bool freq_stepped_ = false;  // the frame after the phase step has taken the frequency step
   unsigned acq_updates_ = 0;   // acquire updates since the frequency step
   int32_t e_last_ = 0;         // e_full of the last loop update, 0 after a phase or frequency step
-  unsigned handover_ = 0;      // updates since lock, up to kHandover
+  unsigned handover_ = 0;      // updates since lock in TRACK and HOLDOVER, kHandover once it ends
   bool after_freq_step_ = false;  // the next accepted frame takes a re-step
   bool a_set_ = false;            // the first window after the phase step has set A
   bool thresh_restep_ = false;    // the last accepted frame took a re-step on the threshold
