@@ -187,6 +187,9 @@ void BlockModel::reset() {
   plan_.assign(nph_, PlanPhase());
   plan_n_ = 0;
   plan_base_ = 0;
+  base_hold_ = false;
+  base_k_w_ = 0;
+  last_k_a_ = -1;
   placement_ = Placement{};
   start_waiting_ = false;
   start_k_ = 0;
@@ -1391,6 +1394,7 @@ void BlockModel::plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64
   start_waiting_ = waiting_low < n_new;
   waiting_low_ = waiting_low;
   start_k_ = k_first + delay;
+  last_k_a_ = k_a;
   rec.k_start = start_waiting_ ? start_k_ : -1;
   plan_n_ = n_new;
   respread_log_.push_back(rec);
@@ -1517,7 +1521,13 @@ void BlockModel::place_phases() {
   const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
   const bool base_change = base != plan_base_;
   plan_base_ = base;
-  if (!placed && base_change) plan_phases(plan_n_);
+  if (placed) {
+    base_hold_ = false;
+  } else if (base_change) {
+    plan_phases(plan_n_);
+    base_hold_ = true;
+    base_k_w_ = k_next;
+  }
 
   // Running phases slew
   bool landed = true;
@@ -1537,9 +1547,11 @@ void BlockModel::place_phases() {
     }
   }
 
-  // Waiting phases start once every running phase sits at its target, never in
-  // the first period of a change and not before k_a + D
-  const bool may_start = !placed && landed && !base_change && k_next >= start_k_;
+  // Added phases start in period k_a + D. After a BASE write no phase starts
+  // before every running phase sits at its target, from period k_w + 1 on,
+  // outside the k_a of a change and not before the k_a + D of one in progress.
+  if (base_hold_ && k_next > base_k_w_ && landed && k_next != last_k_a_ && !start_waiting_) base_hold_ = false;
+  const bool may_start = !placed && !base_hold_ && !start_waiting_;
   v.active = 0;
   for (unsigned i = 0; i < nph_; ++i) {
     PlanPhase& p = plan_[i];

@@ -411,6 +411,9 @@ class BlockModel {
   std::vector<PlanPhase> plan_;
   unsigned plan_n_ = 0;
   unsigned plan_base_ = 0;  // BASE that the last plan took
+  bool base_hold_ = false;  // starts held after a BASE write taken by a re-spreading plan
+  int64_t base_k_w_ = 0;    // period of the first plan that took the written BASE
+  int64_t last_k_a_ = -1;   // first period of the last change of N
 
   // Plan whose phases are placed in the cycle of its record
   struct Placement {
