@@ -24,6 +24,15 @@ int64_t round_div(int64_t num, int64_t den) {
 
 int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(value)); }
 
+unsigned bit_length(int64_t value) {
+  unsigned bits = 0;
+  while (value) {
+    ++bits;
+    value >>= 1;
+  }
+  return bits;
+}
+
 }  // namespace
 
 const char* event_name(unsigned bit) {
@@ -142,7 +151,7 @@ void BlockModel::reset() {
   freq_stepped_ = false;
   acq_updates_ = 0;
   e_last_ = 0;
-  handover_ = 0;
+  handover_ = kHandover;
   a_set_ = false;
   after_freq_step_ = false;
   thresh_restep_ = false;
@@ -177,6 +186,11 @@ void BlockModel::reset() {
   mismatch_pending_ = false;
   plan_.assign(nph_, PlanPhase());
   plan_n_ = 0;
+  plan_base_ = 0;
+  base_hold_ = false;
+  base_k_w_ = 0;
+  last_k_a_ = -1;
+  placement_ = Placement{};
   start_waiting_ = false;
   start_k_ = 0;
   waiting_low_ = 0;
@@ -538,6 +552,12 @@ void BlockModel::advance(int64_t cycle) {
       kind = 6;
     }
 
+    // Reference record
+    if (placement_.pending && placement_.record < best) {
+      best = placement_.record;
+      kind = 7;
+    }
+
     if (kind < 0 || best > cycle) break;
     const int64_t at = std::max(best, now_);
     now_ = at;
@@ -560,6 +580,7 @@ void BlockModel::advance(int64_t cycle) {
         if (k >= base_ + 1 && k <= last_index()) compute_offsets(k, best);
         break;
       }
+      case 7: place_phases(); break;
       default: break;
     }
   }
@@ -900,14 +921,6 @@ void BlockModel::shift_phase(int64_t cycle, int32_t e_full) {
 // window's boundary, included, to the cycle of the report
 unsigned BlockModel::gain_norm(const Pending& p) {
   const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
-  auto bits = [](int64_t x) {
-    unsigned b = 0;
-    while (x) {
-      ++b;
-      x >>= 1;
-    }
-    return b;
-  };
   // Valleys from the window's boundary up to report cycle r
   auto valleys_to = [&](int64_t r) {
     int64_t n = next_occur_ - window_k_;
@@ -917,7 +930,7 @@ unsigned BlockModel::gain_norm(const Pending& p) {
     for (int64_t k = next_occur_; k <= last_index(); ++k) {
       if (cycle_of(valley(k).z_int()) <= r) ++n;
     }
-    return bits(m + std::max<int64_t>(0, n));
+    return bit_length(m + std::max<int64_t>(0, n));
   };
 
   // A valley inside the report span can fall either side of R
@@ -1067,16 +1080,20 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   const int64_t hi = p.report + kReportSlack;
   const unsigned norm = gain_norm(p);
   if (state_ == kAcquire) {
-    servo_job(lo, hi, p, false, window_.zf, norm);
+    // Only the update that completes the lock takes the gains of hand-over update 0
+    const unsigned need = (regs_.at(reg::kLock) >> 16) & 0xF;
+    const bool counting = f.corr_valid && std::abs(r.e) < thresh;
+    const bool completes = counting && lock_count_ + 1 >= need;
+    const unsigned c = completes ? 1 : 0;
+    servo_job(lo, hi, p, false, window_.zf, norm + c, norm + c);
     have_last_e_ = true;
-    if (f.corr_valid && std::abs(r.e) < thresh) {
+    if (counting) {
       ++lock_count_;
     } else if (std::abs(r.e) >= thresh) {
       lock_count_ = 0;
     }
     misses_ = 0;
-    const unsigned need = (regs_.at(reg::kLock) >> 16) & 0xF;
-    if (lock_count_ >= need) {
+    if (completes) {
       state_ = kTrack;
       locked_ = true;
       lock_cycle_ = cycle;
@@ -1087,12 +1104,14 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
     return;
   }
   if (f.corr_valid) {
-    // The first 12 updates after lock use the acquire gains divided by 2^(1 + floor(h/4))
-    if (handover_ < 12) {
-      servo_job(lo, hi, p, false, window_.zf, norm + 1 + handover_ / 4);
+    // Hand-over: KP_ACQ by 2^c_p and KI_ACQ by 2^c_i in update h after lock
+    if (handover_ < kHandover) {
+      const unsigned c_p = 1 + handover_ / 16;
+      const unsigned c_i = 1 + bit_length(handover_ / 4);
+      servo_job(lo, hi, p, false, window_.zf, norm + c_p, norm + c_i);
       ++handover_;
     } else {
-      servo_job(lo, hi, p, true, window_.zf, norm);
+      servo_job(lo, hi, p, true, window_.zf, norm, norm);
     }
     state_ = kTrack;
     misses_ = 0;
@@ -1104,19 +1123,19 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
 }
 
 void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf,
-                           unsigned norm) {
+                           unsigned norm_p, unsigned norm_i) {
   const Frame& f = p.dec.frame;
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
                                     static_cast<unsigned>(fine_w_));
-  auto gain = [&](uint32_t addr) {
+  auto gain = [&](uint32_t addr, unsigned norm) {
     Gain g;
     g.mant = regs_.at(addr) & 0x3FFFF;
-    g.shift = std::min<unsigned>(((regs_.at(addr) >> 24) & 0x3F) + (addr == reg::kRecip ? 0 : norm), 63);
+    g.shift = std::min<unsigned>(((regs_.at(addr) >> 24) & 0x3F) + norm, 63);
     return g;
   };
-  const Gain kp = gain(track ? reg::kKpTrk : reg::kKpAcq);
-  const Gain ki = gain(track ? reg::kKiTrk : reg::kKiAcq);
-  const Gain recip = gain(reg::kRecip);
+  const Gain kp = gain(track ? reg::kKpTrk : reg::kKpAcq, norm_p);
+  const Gain ki = gain(track ? reg::kKiTrk : reg::kKiAcq, norm_i);
+  const Gain recip = gain(reg::kRecip, 0);
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_update(servo_, r.e, kp, ki, p_nom, regs_.at(reg::kIMax), recip, period_w_);
   y_log_.push_back({cycle_lo, servo_.freq_est});
@@ -1224,6 +1243,7 @@ void BlockModel::enter_los(int64_t cycle, bool at_hold_end) {
   locked_ = false;
   freq_settled_ = false;
   stepped_ = false;
+  handover_ = kHandover;
   los_cycle_ = cycle;
   raise(kEvLos, cycle);
   window_active_ = false;
@@ -1237,6 +1257,7 @@ void BlockModel::enter_off(int64_t cycle) {
   locked_ = false;
   freq_settled_ = false;
   stepped_ = false;
+  handover_ = kHandover;
   window_active_ = false;
   next_window_k_ = -1;
   servo_ = {};
@@ -1369,26 +1390,29 @@ void BlockModel::plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64
   const int64_t rest = start_waiting_ && start_k_ > k_first ? start_k_ - k_first : 0;
   const int64_t delay = ((64 * (low - 1) * std::llabs(recip(n_new) - recip(n_old))) >> 30) + 2 + rest;
   const unsigned waiting_low = start_waiting_ ? std::min(waiting_low_, n_old) : n_old;
-  const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
-  for (unsigned i = 0; i < nph_; ++i) {
-    const unsigned g = base + i;
-    PlanPhase& p = plan_[i];
-    if (g >= n_new) {
-      p.started = false;
-      p.waiting = false;
-    } else if (p.started && g < std::min(n_old, n_new)) {
-      p.waiting = false;
-    } else if (g >= waiting_low) {
-      p.started = false;
-      p.waiting = true;
-    }
-  }
+  placement_.changes.push_back(n_new);
   start_waiting_ = waiting_low < n_new;
   waiting_low_ = waiting_low;
   start_k_ = k_first + delay;
+  last_k_a_ = k_a;
   rec.k_start = start_waiting_ ? start_k_ : -1;
   plan_n_ = n_new;
   respread_log_.push_back(rec);
+}
+
+// Running phases below n keep running, phases at or past n leave, and the
+// other phases below n wait for their start (sections 8.1 and 8.3)
+void BlockModel::plan_phases(unsigned n) {
+  const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
+  for (unsigned i = 0; i < nph_; ++i) {
+    PlanPhase& p = plan_[i];
+    if (base + i >= n) {
+      p.started = false;
+      p.waiting = false;
+    } else {
+      p.waiting = !p.started;
+    }
+  }
 }
 
 int64_t BlockModel::target_offset(unsigned phase, int64_t t_ref, unsigned n) const {
@@ -1418,6 +1442,7 @@ bool BlockModel::locked_for_plan(int64_t record) {
 // Offsets of period k_next, planned from the record of the reference commit point of
 // period k_next - 1 or from a step record
 void BlockModel::compute_offsets(int64_t k_next, int64_t record) {
+  place_phases();
   const int64_t cycle = record - kRefRecord;
   const int64_t t_ref = static_cast<int64_t>(valley(k_next - 1).period >> 24);
   Valley& v = valley(k_next);
@@ -1469,31 +1494,79 @@ void BlockModel::compute_offsets(int64_t k_next, int64_t record) {
   }
 
   if (start_waiting_ && k_next >= start_k_) start_waiting_ = false;
+
+  // The phases follow the BASE of the record's cycle, so a reference record is placed when it arrives
+  placement_.pending = true;
+  placement_.k = k_next;
+  placement_.record = record;
+  placement_.t_ref = t_ref;
+  placement_.placed = placed;
+  placement_.n_shown = n_shown;
+  if (record <= now_) place_phases();
+}
+
+// Phases and offsets of a plan from the BASE that PHASE_CFG holds in the cycle of its record
+void BlockModel::place_phases() {
+  if (!placement_.pending) return;
+  placement_.pending = false;
+  const int64_t k_next = placement_.k;
+  const int64_t record = placement_.record;
+  const int64_t t_ref = placement_.t_ref;
+  const bool placed = placement_.placed;
+  Valley& v = valley(k_next);
+  for (unsigned n : placement_.changes) plan_phases(n);
+  placement_.changes.clear();
+
+  // A BASE write re-spreads as a change of N does, from the plan that first takes it
   const unsigned base = regs_.at(reg::kPhaseCfg) & 0x1F;
-  v.active = 0;
+  const bool base_change = base != plan_base_;
+  plan_base_ = base;
+  if (placed) {
+    base_hold_ = false;
+  } else if (base_change) {
+    plan_phases(plan_n_);
+    base_hold_ = true;
+    base_k_w_ = k_next;
+  }
+
+  // Running phases slew
+  bool landed = true;
+  std::vector<int64_t> target(nph_);
   for (unsigned i = 0; i < nph_; ++i) {
     PlanPhase& p = plan_[i];
-    const int64_t target = target_offset(i, t_ref, plan_n_);
+    target[i] = target_offset(i, t_ref, plan_n_);
     if (placed) {
       p.started = base + i < plan_n_;
       p.waiting = false;
-      p.off = target;
-    } else if (p.waiting && k_next >= start_k_) {
-      p.waiting = false;
-      p.started = true;
-      p.off = target;
+      p.off = target[i];
     } else if (p.started) {
       const int64_t step = t_ref >> 6;
-      const int64_t diff = target - p.off;
-      p.off = std::llabs(diff) <= step ? target : p.off + (diff > 0 ? step : -step);
+      const int64_t diff = target[i] - p.off;
+      p.off = std::llabs(diff) <= step ? target[i] : p.off + (diff > 0 ? step : -step);
+      if (p.off != target[i]) landed = false;
+    }
+  }
+
+  // Added phases start in period k_a + D. After a BASE write no phase starts
+  // before every running phase sits at its target, from period k_w + 1 on,
+  // outside the k_a of a change and not before the k_a + D of one in progress.
+  if (base_hold_ && k_next > base_k_w_ && landed && k_next != last_k_a_ && !start_waiting_) base_hold_ = false;
+  const bool may_start = !placed && !base_hold_ && !start_waiting_;
+  v.active = 0;
+  for (unsigned i = 0; i < nph_; ++i) {
+    PlanPhase& p = plan_[i];
+    if (p.waiting && may_start) {
+      p.waiting = false;
+      p.started = true;
+      p.off = target[i];
     }
     v.offset[i] = p.off;
     if (p.started) v.active |= 1u << i;
   }
   if (trace && v.active != active_log_.back().second) {
     std::printf("  model %s plan record %lld period %lld active 0x%02x N %u plan N %u state %s locked %d\n",
-                name.c_str(), static_cast<long long>(record), static_cast<long long>(k_next), v.active, n_shown,
-                plan_n_, state_name(state_), locked_);
+                name.c_str(), static_cast<long long>(record), static_cast<long long>(k_next), v.active,
+                placement_.n_shown, plan_n_, state_name(state_), locked_);
   }
   active_log_.push_back({record + kActiveAfterRecord, v.active});
   if (active_log_.size() > 4) active_log_.pop_front();
@@ -1535,6 +1608,7 @@ bool BlockModel::phase_wants_run(unsigned i, int64_t cycle, uint32_t active) con
 }
 
 void BlockModel::commit_phase(unsigned i, int64_t k, int64_t cycle) {
+  place_phases();
   PhaseRun& run = phases_[i];
   run.next_k = k + 1;
   const Valley& v = valley(k);
@@ -1545,6 +1619,16 @@ void BlockModel::commit_phase(unsigned i, int64_t k, int64_t cycle) {
   const bool wants = phase_wants_run(i, cycle, v.active) && !v.skipped;
   const PhaseSetting s = setting_at(i, cycle);
   std::vector<LegEdge> out;
+
+  // The carrier leaves out the next valley when this one lies at or after the next
+  // reference valley (section 7.3). The model does not place the longer period that follows.
+  if (wants && t0 >= vn.z_int()) {
+    ++ambiguities_;
+    char text[160];
+    std::snprintf(text, sizeof(text), "phase %u valley at fine %lld leaves out the next one while it runs", i,
+                  static_cast<long long>(t0));
+    notes_.push_back(text);
+  }
 
   // A commit point within the report span of the cycle from which LOCKED reads can start the
   // phase or not, so that start is not checked, nor a low-side turn-on that it leaves past t1

@@ -50,6 +50,7 @@ constexpr int64_t kArmAfterStep = 6;        // or in S + 6 when the frame takes 
 constexpr int64_t kLockShown = 23;          // TRACK and LOCKED read from D + 23 of the locking update
 constexpr int64_t kFaultOff = 6;
 constexpr int64_t kLosOff = 4;
+constexpr unsigned kHandover = 32;          // updates after lock with the acquire gains stepped down
 
 enum SyncState : unsigned { kOff = 0, kAcquire = 1, kTrack = 2, kHoldover = 3, kLos = 4 };
 
@@ -284,7 +285,8 @@ class BlockModel {
   void enter_off(int64_t cycle);
   void raise(unsigned ev, int64_t cycle);
   void count(unsigned idx);
-  void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf, unsigned norm);
+  void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf, unsigned norm_p,
+                 unsigned norm_i);
 
   // Planner and phases
   void arm_command(const Frame& f, int64_t from);
@@ -293,6 +295,8 @@ class BlockModel {
   void change_n(unsigned n_new, int64_t k, int64_t cycle);
   std::vector<unsigned> changes_due(unsigned seq, int64_t record) const;
   void plan_change(unsigned n_new, int64_t k_a, int64_t k_first, int64_t cycle);
+  void plan_phases(unsigned n);
+  void place_phases();
   int64_t target_offset(unsigned phase, int64_t t_ref, unsigned n) const;
   bool locked_for_plan(int64_t record);
   void compute_offsets(int64_t k_next, int64_t record);
@@ -348,7 +352,7 @@ class BlockModel {
   bool freq_stepped_ = false;  // the frame after the phase step has taken the frequency step
   unsigned acq_updates_ = 0;   // acquire updates since the frequency step
   int32_t e_last_ = 0;         // e_full of the last loop update, 0 after a phase or frequency step
-  unsigned handover_ = 0;      // updates since lock, up to 12
+  unsigned handover_ = 0;      // updates since lock in TRACK and HOLDOVER, kHandover once it ends
   bool after_freq_step_ = false;  // the next accepted frame takes a re-step
   bool a_set_ = false;            // the first window after the phase step has set A
   bool thresh_restep_ = false;    // the last accepted frame took a re-step on the threshold
@@ -406,6 +410,22 @@ class BlockModel {
   };
   std::vector<PlanPhase> plan_;
   unsigned plan_n_ = 0;
+  unsigned plan_base_ = 0;  // BASE that the last plan took
+  bool base_hold_ = false;  // starts held after a BASE write taken by a re-spreading plan
+  int64_t base_k_w_ = 0;    // period of the first plan that took the written BASE
+  int64_t last_k_a_ = -1;   // first period of the last change of N
+
+  // Plan whose phases are placed in the cycle of its record
+  struct Placement {
+    bool pending = false;
+    int64_t k = 0;
+    int64_t record = 0;
+    int64_t t_ref = 0;
+    bool placed = false;
+    unsigned n_shown = 0;
+    std::vector<unsigned> changes;  // counts of the re-spreads the plan starts, in order
+  };
+  Placement placement_;
   bool start_waiting_ = false;
   int64_t start_k_ = 0;
   unsigned waiting_low_ = 0;
