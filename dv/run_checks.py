@@ -114,6 +114,18 @@ def unexpected_failure(log, patterns):
     return None
 
 
+def waived_mutants():
+    """Surviving mutants waived with a reason, at most two."""
+    path = ROOT / "dv" / "mutants" / "waived.tsv"
+    waived = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            mid, _, reason = line.split("#", 1)[0].partition("\t")
+            if mid.strip():
+                waived[mid.strip()] = reason.strip()
+    return waived
+
+
 def sys_line(line):
     """Test name and seeds of one line of the system test list. A line with
     no seed runs seed 1; an empty or comment line gives no seed."""
@@ -400,6 +412,7 @@ def main():
             print("%6.0f s  %s" % (expected_time(name, recorded), name))
         return 0
 
+    waived = waived_mutants()
     passed = failed = 0
     start = time.time()
     took = {}
@@ -447,6 +460,14 @@ def main():
                 failed += 1
                 print("FAIL %s (listed, but %s; log %s)"
                       % (name, why, os.path.relpath(logs / (name + ".log"), ROOT)))
+                sys.stdout.flush()
+                continue
+            # A waived mutant must still build and run its test to the end
+            mid = name[len("mutant-"):] if name.startswith("mutant-") else None
+            if code != 0 and waived.get(mid) and len(waived) <= 2 and re.search(
+                    r"^%s: survived \S+$" % re.escape(mid),
+                    (logs / (name + ".log")).read_text(errors="replace"), re.M):
+                print("WAIVED %s (survives its test: %s)" % (name, waived[mid]))
                 sys.stdout.flush()
                 continue
             if code == 0:
