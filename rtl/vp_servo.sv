@@ -130,8 +130,12 @@ module vp_servo
   localparam int unsigned MUL_STAGE_FLOPS = MUL_P_W + MUL_UPPER_W + 1 + MUL_P_W;
   localparam int unsigned MUL_FLOPS = MUL_A_W + MUL_B_W + MUL_STAGE_FLOPS;
   localparam int unsigned SEQ_FLOPS = $bits(servo_state_e) + $bits(servo_job_e) + 9;
+  // adj_q holds L alone, at most 9, so its top bit is constant. c_p reaches
+  // only 2, and its upper bit equals that of c_i, so synthesis keeps one of its
+  // three bits.
+  localparam int unsigned ADJ_KEPT_FLOPS = GAIN_ADJ_W - 1 + 1 + STEP_ADJ_W;
   localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
-      GAIN_ADJ_W + 2 * STEP_ADJ_W + 2;
+      ADJ_KEPT_FLOPS + 2;
   localparam int unsigned RESULT_FLOPS = 4 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 4;
   localparam int unsigned GATED_FLOPS = MUL_FLOPS + SEQ_FLOPS + WORK_FLOPS + RESULT_FLOPS;
 

@@ -186,14 +186,19 @@ module vp_sync_state
 
   // Flop count behind the gate, for the power figures. It leaves out the event
   // bits of other units and the report's reserved command bit, whose flops
-  // synthesis removes as constant or unread.
+  // synthesis removes as constant or unread. The request's L is at most 9, so
+  // the top bit of its gain shift is constant, and c_p reaches only 2, with its
+  // upper bit equal to that of c_i, so three more of its flops go.
+  localparam int unsigned ADJ_CONST_FLOPS = 3;
+
   // verilog_format: off
   localparam int unsigned STATE_FLOPS  = $bits(state_q) + $bits(locked_q) + $bits(stepped_q) +
                                          $bits(step_cv_q) + $bits(miss_cnt_q) +
                                          $bits(arrival_q) + $bits(weff_q);
   localparam int unsigned JOB_FLOPS    = $bits(job_state_q) + $bits(outcome_q) + $bits(job_q) +
                                          $bits(err_hi_q) + $bits(step_arr_q) + $bits(step_lo_q);
-  localparam int unsigned OUT_FLOPS    = $bits(req_q) + $bits(req_valid_q) + $bits(seq_load_q) +
+  localparam int unsigned OUT_FLOPS    = $bits(req_q) - ADJ_CONST_FLOPS + $bits(req_valid_q) +
+                                         $bits(seq_load_q) +
                                          $bits(load_late_q) + $bits(fresh_q) + $bits(seq_val_q) +
                                          $bits(seq_ref_q) + $bits(rpt_q) -
                                          $bits(rpt_q.cmd.rsvd) + $bits(rpt_arm_q) +
