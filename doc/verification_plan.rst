@@ -83,255 +83,268 @@ chain of modules. They are listed below with the targets they measure.
 
 .. table:: System tests
 
-   ==================  ================================================================
-   Test                Checks
-   ==================  ================================================================
-   lock_cold_m8        lock from cold at 1 MHz, M = 8, under 200 periods
-   lock_cold_m16       lock from cold at 1 MHz, M = 16, under 200 periods
-   track_4000          carrier-zero error over 4,000 periods, ±100 ppm, 200 ps RMS
-                       jitter: under 250 ps RMS and 1 ns peak
-   holdover_16         error after 16 missed frames under 1 ns
-   step_response       measured phase error after a step against dlsim of the loop
-                       model, within the bound the test states
-   window_edges        edges exactly on each window boundary accepted, one fine step
-                       outside rejected with WIN_REJ
-   crc_error           a CRC error on a clean edge is rejected and counted, and no
-                       correction is applied
-   code_violation      a code violation is rejected and counted
-   link_enable_mid     the receiver enabled inside a frame, by CTRL.EN from OFF and by
-                       the window in TRACK with the frame moved ahead of it, with the
-                       front end's wake-up ending in a low chip of the preamble, the
-                       payload and the CRC: the rest of the frame from the next
-                       rising chip boundary is decoded as a fragment (section 4.3)
-                       and raises the one error of its decode, with no capture, step
-                       or forwarding, a miss and HOLDOVER in TRACK, and the next
-                       frame takes the phase step or is accepted, and is forwarded.
-                       Then CTRL.EN cleared inside a frame: no report, no forwarding,
-                       and the block locks again. The bench's front end holds its
-                       output low for 40 cycles while it wakes up, so the partial
-                       frame of an enable that rises on a line that is not idle is
-                       reached by the link_rx unit test only
-   link_long_runs      a violating chip pair followed by a run of one level far
-                       longer than a frame gap (100 and 150 high chips, 200 low chips,
-                       40 high chips from bit 70), ending 18, 24 or 30 cycles before
-                       a frame of the master in ACQUIRE: one CODE_ERR, and the
-                       master's frame takes the phase step and is the only one
-                       forwarded. Ending 12 cycles before it, the master's frame is
-                       neither taken nor forwarded (the model is not compared there,
-                       because it takes every frame on the line). In TRACK a
-                       violation at bit 30 followed by high chips to the frame's end
-                       or by a low line, a CRC mismatch and a missing TDC report: the
-                       one error of each, no forwarding, a miss, up_rx_en_o low
-                       before the high run ends, the next frame accepted
-   link_dn_reject      responses on dn_rx_i with a CRC mismatch, a code violation in
-                       bit 20 or no TDC report end their exchange in their report
-                       cycle of section 4.3 within one cycle, a response still on the
-                       line at the timeout ends it in L + TIMEOUT + 1, RETRY + 1
-                       failed exchanges fail the run with HOP_DELAY unchanged, a good
-                       response with its zero flag bit set then gives HOP_DELAY as
-                       section 12.4, and no rejected response raises or counts an
-                       error
-   link_cal_hold       a SYNC frame flagged CAL_FOLLOWS in TRACK: with no request
-                       after it, up_rx_en_o high until R + 1,024 or R + 1,025 for its
-                       report R of section 4.3; with a request 24 cycles after it,
-                       whose flag bits are set, the request answered 22 cycles after
-                       its report and up_rx_en_o high until CAL_HOLD_CYCLES after the
-                       end of the response's minimum gap
-   link_partial_req    a SYNC frame whose bits 38 to 69 form a CRC-valid CAL_REQ,
-                       moved ahead of its window so that the front end's wake-up ends
-                       in the low chip of bit 37: the request is taken as a frame of
-                       its own (section 4.3) and answered with its tag 22 cycles
-                       after its report, no receive error is raised, the window
-                       misses and the next frame is accepted
-   link_min_gap        a CAL_REQ before a frame of the master in ACQUIRE, answered 22
-                       cycles after its report: at the minimum gap of 24 cycles the
-                       master's frame takes the phase step and is forwarded, and 18
-                       cycles after the request it is ignored whole, with no error,
-                       step or forwarding (the model is not compared there, because
-                       it takes every frame on the line)
-   seq_jump            SEQ_JUMP, its counter and the dropped command
-   tdc_wrap            TDC codes at the coarse wrap, sampler early and late, timestamp
-                       to one fine step
-   axis                one beat per cycle, an out-of-range index raises AXIS_ERR
-   pulses              every pulse width and edge against the reference model
-   no_overlap          complementary gates never on together, dead time never short,
-                       on the delay-line edges
-   fault               gates off within FAULT_OFF_CYCLES, restart at the first valley
-                       after the latch clears
-   fault_clear_commit  16 FAULT clears with the access swept from three cycles before
-                       to four cycles after a phase's commit point: the phase
-                       restarts at the valley whose commit point ends two or more
-                       cycles after the access, as section 11 states, and at the next
-                       one otherwise, with no overlap and no ILOCK
-   los                 LOS forces the gates off, then reacquisition
-   reset_mid           reset alone in mid-traffic, gate outputs in reset (S1), an APB
-                       access and a duty beat in the first cycle after reset
-   rx_on_time          receiver enabled under 15 % of the time at 1 MHz, M = 16
-   enabled_flops       share of flops with an enabled clock per cycle (section 1.3)
-                       at 1 MHz, M = 16, locked and tracking, every local phase
-                       active, one duty beat per phase per period, over 32 frames:
-                       under 5 %; also at NPH = 8, FINE_W = 6. The flop counts come
-                       from the FLOPS parameters and the table that the flop count
-                       check keeps equal to synthesis
-   track_from_lock     carrier-zero error over the first 4,000 periods after lock,
-                       seeds 1 to 5: under 250 ps RMS and 1 ns peak
-   range_100k_m1,      one module at the smallest and largest M that section 16 allows
-   range_100k_m11,     with the reset WIN.W, reset gains: lock under 200 periods
-   range_2m_m9,        (LOCK_COUNT + 4 frames at M = 221), tracking under 250 ps RMS
-   range_2m_m221       and 1 ns peak, 16 missed frames in holdover under 1 ns.
-                       Tracking is measured over 500 periods at M = 1 and 484 at
-                       M = 11 (100 kHz), and 4,000 at 2 MHz
-   range_m221_draws    one module at 2 MHz, M = 221, one draw of jitter and of the
-                       master's crystal (+100 or −100 ppm, the module at the other
-                       extreme) per seed, a link of 150 cycles and one local frame
-                       at the new P_NOM before the enable: lock within eight frames,
-                       and the carrier-zero error at the 18 master frame boundaries
-                       and at every valley of the 4,000 periods from the first TRACK
-                       read under 250 ps RMS and 1 ns peak. CI runs seeds 19 to 26,
-                       and the same check is swept over seeds 1 to 30 outside CI
-   long_chain_seq      frame reported 0.5 µs after the next boundary: lock, STATUS.SEQ
-                       against the master, a phase-count command applied at its
-                       boundary
-   corr_invalid        frames without CORR_VALID before lock, in holdover and to LOS
-   chain_2             two modules: hop calibration within 12 correction units,
-                       module 2 locks and stays under 1 ns peak
-   cal_sweep           hop delay at eight points across one coarse step, with and
-                       without 200 ps RMS jitter: HOP_DELAY equal to section 12.4
-                       from the harness timestamps and within its bound, every
-                       turnaround (12.5) and forwarded correction (12.1) recomputed,
-                       with the old hop delay before and the new one after the
-                       cycles of section 12.3 in which a done run's hop delay comes
-                       into use, constant residence, no request while a SYNC frame
-                       is in progress; also at NPH = 1, FINE_W = 4 and NPH = 8,
-                       FINE_W = 6
-   chain_2m_m9,        master and two modules at 2 MHz with M = 9 (M·T = 2,160
-   chain_2_mt2048,     cycles) and at 1.875 MHz with M = 8 (M·T = 2,048 cycles, the
-   chain_2048_short    least that section 16 allows in a chain), ±100 ppm, 200 ps
-                       RMS jitter (design review C1): both first runs end,
-                       the hop delay checked as in cal_sweep, CORR_VALID forwarded
-                       clear before and set after the cycles of section 12.3 in
-                       which the first done run's hop delay comes into use, the
-                       whole chain locked under
-                       200 periods and with the model, both modules under 250 ps RMS
-                       and 1 ns peak over 4,000 periods from their lock, then a run
-                       of 128 exchanges (LOG2 = 7) checked the same way, and every
-                       forwarded frame launched 958 to 960 cycles after the cycle of
-                       its leading edge (sections 4.3 and 12.1). At M·T = 2,048
-                       chain_2_mt2048 has a master link of 130 cycles and
-                       chain_2048_short one of 13.7 ns, as chain_2m_m9
-   cal_below_late      the module below held in OFF until the first run above has
-                       failed (design review C3): RETRY + 1 exchanges with dn_rx_en_o
-                       on for TIMEOUT + 1 cycles each, HOP_DELAY still 0, the repeat
-                       started by the 64th SYNC frame reported after CAL_FAIL,
-                       CORR_VALID clear until that run is done, done within 1,168
-                       periods of the enable below, then the module below locks with
-                       the model and stays under 1 ns peak over 30 frames
-   cal_responses       one module whose down line is answered by the test, RETRY = 0:
-                       a response with another tag and a CAL_REQ with the awaited tag
-                       are ignored, a response without SETTLED ends its exchange
-                       without a retry and the exchange is repeated after the next
-                       forwarded frame, every tag advances by one, dn_rx_en_o is high
-                       from L + 1 to the report of the ending response, HOP_DELAY
-                       equals section 12.4 from the harness timestamps, and a START
-                       written during a run is ignored while its LOG2 applies to the
-                       next run
-   cal_answer_busy     requests sent on the upstream line by the test after a SYNC
-                       frame flagged CAL_FOLLOWS: the first is answered 22 cycles
-                       after its report with the turnaround of section 12.5, a second
-                       one reported while that response is in progress is not
-                       answered, and a third one reported in the hold is answered. A
-                       module above that keeps to section 12.3 never sends the second
-   cal_end_sweep       two modules at 2 MHz, M = 9, without jitter, 72 runs of one
-                       exchange with the hop delay stepped by half a cycle, so that
-                       the end of a run meets the master-time conversion of the next
-                       forwarded frame: every HOP_DELAY, forwarded correction and
-                       residence checked as in cal_sweep
-   regs_meet           a W1C of EVENT.CAP from two cycles before to two cycles after
-                       a servo update that finds EVENT.CAP set, and a SEQJUMP_CNT clear
-                       around a sequence jump, each event's cycle taken from irq_o:
-                       in the event's cycle the frame is captured and EVENT.CAP stays
-                       set, and the counter reads 1. Earlier and later writes act in
-                       their order
-   version             VERSION read after reset, locked and after a reset in traffic
-                       without PSLVERR, equal to VP_VERSION_MAJOR and
-                       VP_VERSION_MINOR of the C header and to the release in the
-                       register table of the specification, which the test reads
-                       from the document itself. Writes with any strobes are ignored
-                       without error, and 0x0E8 and 0x0F8 stay outside the map
-   window_late         GUARD of 640 cycles at 1 MHz breaks the window rule of section
-                       16: the enable rises when the prediction is known, no sooner
-                       than the window start of the model and at least T + 16 cycles
-                       before the boundary, and every window ends with an update
-   chain_4_m8,         master and four modules from cold, crystals alternating at
-   chain_4_m16         ±100 ppm, 200 ps RMS jitter, seeds 1 to 3: whole chain locked
-                       under 200 periods, lock against the model, every module under
-                       250 ps RMS and 1 ns peak over 4,000 periods from its own lock,
-                       every hop checked as in cal_sweep, up_rx_en_o under 15 % after
-                       calibration at M = 16, with up_rx_en_o and dn_rx_en_o reported
-                       during and after calibration; chain_4 is chain_4_m16 at seed 1
-   chain_4_m16_every   chain_4_m16 at seed 1 with the register check of every window
-                       described below, from enable on. Tracking is shortened to
-                       1,600 periods from each module's lock so that the run stays
-                       within the time of one system test
-   chain_8             eight modules, 32 active phases (PHASE_CFG.BASE = 4·i): every
-                       module locks, STATUS.SEQ equals the master's sequence in three
-                       frames, every valley within 1 ns of g·T/32 over 48 periods,
-                       32 distinct phases in order in every period
-   respread_8_3        phase count 8 to 3 on two modules of four phases (one module at
-                       NPH = 8) in sawtooth mode: N changes at the commanded sequence
-                       in every module, every carrier steps by exactly T >> 6 per
-                       period and lands on round(g·T/N), no two active carriers share
-                       or swap an offset, the change completes within 32 periods, and
-                       every pulse is within one fine step of its command with every
-                       edge against the model
-   respread_3_8        3 to 8 in triangle mode with the same checks, the added phases
-                       starting in period k_a + D
-   respread_2_16_15    2 to 16 and, one frame later, 16 to 15 on the modules holding
-                       g = 0 to 3 and 12 to 15 (0 to 7 and 8 to 15 at NPH = 8), with
-                       the same checks and the starts at k_a + D + D_rest
-   respread_period     8 to 3 with the master's period one cycle longer from the next
-                       frame and P_NOM written to match: targets follow int(P), steps
-                       of T >> 6 of the period in force, the same checks
-   cmd_holdover        commands lost in holdover: an armed command applies at its
-                       sequence with CMD_APPLY only, a command never received is
-                       recovered from the active count at the next boundary with
-                       CMD_APPLY and CMD_LATE, and a sequence jump during the loss
-                       drops the pending command with CMD_DROP before the jump
-                       frame's own command applies at its sequence
-   cmd_off_drop        a command N 2 to 4 armed while locked, then CTRL.EN cleared
-                       before its boundary: CMD_STATUS not pending two cycles after
-                       STATE reads OFF, no command event and N still 2 in OFF across
-                       the boundary, and N 4 from the frames after the next enable
-   sawtooth_start      first pulse after every start (at lock and after GATE_EN is
-                       set again), in sawtooth mode and in triangle mode with the
-                       nominal rise inside MINP: within one fine step of the command
-   range_pulses_100k,  every edge against the model at 100 kHz (M = 8) and 2 MHz
-   range_pulses_2m     (M = 16), triangle and sawtooth, random dead times and minimum
-                       pulse, duties at both clamps with both clamps taken, no
-                       overlap, no on-time under two coarse steps; also at NPH = 1,
-                       FINE_W = 4 and NPH = 8, FINE_W = 6
-   catchup_step        the master's carrier moved back by 1.5 periods during LOS, so
-                       the step of the returning frame leaves the next valley in the
-                       past: the dropped periods produce no edges, every step falls
-                       while the gates are forced off, and the edges after the new
-                       lock match the model
-   window_rej_edge     ACQUIRE after the frequency step at 2 MHz, M = 9, and one extra
-                       CRC-valid SYNC frame far from every prediction, reported 3, 2,
-                       1, 0 and -1 cycles before the next window opens: no WIN_REJ and
-                       no WINREJ_CNT count before the opening cycle, WIN_REJ and one
-                       count from it on
-   pnom_shrink_off     BASE = 32 - NPH at N = 32, locked at P_NOM = 320 cycles, then
-                       CTRL.EN cleared and P_NOM = 160 cycles written, the clearing
-                       write swept over one period in 8 steps: no design assertion
-                       failure, every leg forced off in OFF, and every edge after
-                       the new lock against the model
-   base_write_running  BASE written while the gates run in sawtooth mode, N - 1 to 0,
-                       0 to N - 1, and N - 1 to 0 during a re-spread to 2N: running
-                       valleys distinct and in order, offset steps at most T >> 6,
-                       pulses within one fine step of the command, on-times at least
-                       MINP, no overlap, no design assertion failure, and every phase
-                       with g < N at round(g·T/N) at the end
-   ==================  ================================================================
+   =====================  ================================================================
+   Test                   Checks
+   =====================  ================================================================
+   lock_cold_m8           lock from cold at 1 MHz, M = 8, under 200 periods
+   lock_cold_m16          lock from cold at 1 MHz, M = 16, under 200 periods
+   track_4000             carrier-zero error over 4,000 periods, ±100 ppm, 200 ps RMS
+                          jitter: under 250 ps RMS and 1 ns peak
+   holdover_16            error after 16 missed frames under 1 ns
+   step_response          measured phase error after a step against dlsim of the loop
+                          model, within the bound the test states
+   window_edges           edges exactly on each window boundary accepted, one fine step
+                          outside rejected with WIN_REJ
+   crc_error              a CRC error on a clean edge is rejected and counted, and no
+                          correction is applied
+   code_violation         a code violation is rejected and counted
+   link_enable_mid        the receiver enabled inside a frame, by CTRL.EN from OFF and by
+                          the window in TRACK with the frame moved ahead of it, with the
+                          front end's wake-up ending in a low chip of the preamble, the
+                          payload and the CRC: the rest of the frame from the next
+                          rising chip boundary is decoded as a fragment (section 4.3)
+                          and raises the one error of its decode, with no capture, step
+                          or forwarding, a miss and HOLDOVER in TRACK, and the next
+                          frame takes the phase step or is accepted, and is forwarded.
+                          Then CTRL.EN cleared inside a frame: no report, no forwarding,
+                          and the block locks again. The bench's front end holds its
+                          output low for 40 cycles while it wakes up, so the partial
+                          frame of an enable that rises on a line that is not idle is
+                          reached by the link_rx unit test only
+   link_long_runs         a violating chip pair followed by a run of one level far
+                          longer than a frame gap (100 and 150 high chips, 200 low chips,
+                          40 high chips from bit 70), ending 18, 24 or 30 cycles before
+                          a frame of the master in ACQUIRE: one CODE_ERR, and the
+                          master's frame takes the phase step and is the only one
+                          forwarded. Ending 12 cycles before it, the master's frame is
+                          neither taken nor forwarded (the model is not compared there,
+                          because it takes every frame on the line). In TRACK a
+                          violation at bit 30 followed by high chips to the frame's end
+                          or by a low line, a CRC mismatch and a missing TDC report: the
+                          one error of each, no forwarding, a miss, up_rx_en_o low
+                          before the high run ends, the next frame accepted
+   link_dn_reject         responses on dn_rx_i with a CRC mismatch, a code violation in
+                          bit 20 or no TDC report end their exchange in their report
+                          cycle of section 4.3 within one cycle, a response still on the
+                          line at the timeout ends it in L + TIMEOUT + 1, RETRY + 1
+                          failed exchanges fail the run with HOP_DELAY unchanged, a good
+                          response with its zero flag bit set then gives HOP_DELAY as
+                          section 12.4, and no rejected response raises or counts an
+                          error
+   link_cal_hold          a SYNC frame flagged CAL_FOLLOWS in TRACK: with no request
+                          after it, up_rx_en_o high until R + 1,024 or R + 1,025 for its
+                          report R of section 4.3; with a request 24 cycles after it,
+                          whose flag bits are set, the request answered 22 cycles after
+                          its report and up_rx_en_o high until CAL_HOLD_CYCLES after the
+                          end of the response's minimum gap
+   link_partial_req       a SYNC frame whose bits 38 to 69 form a CRC-valid CAL_REQ,
+                          moved ahead of its window so that the front end's wake-up ends
+                          in the low chip of bit 37: the request is taken as a frame of
+                          its own (section 4.3) and answered with its tag 22 cycles
+                          after its report, no receive error is raised, the window
+                          misses and the next frame is accepted
+   link_min_gap           a CAL_REQ before a frame of the master in ACQUIRE, answered 22
+                          cycles after its report: at the minimum gap of 24 cycles the
+                          master's frame takes the phase step and is forwarded, and 18
+                          cycles after the request it is ignored whole, with no error,
+                          step or forwarding (the model is not compared there, because
+                          it takes every frame on the line)
+   seq_jump               SEQ_JUMP, its counter and the dropped command
+   tdc_wrap               TDC codes at the coarse wrap, sampler early and late, timestamp
+                          to one fine step
+   axis                   one beat per cycle, an out-of-range index raises AXIS_ERR
+   pulses                 every pulse width and edge against the reference model
+   no_overlap             complementary gates never on together, dead time never short,
+                          on the delay-line edges
+   fault                  gates off within FAULT_OFF_CYCLES, restart at the first valley
+                          after the latch clears
+   fault_clear_commit     16 FAULT clears with the access swept from three cycles before
+                          to four cycles after a phase's commit point: the phase
+                          restarts at the valley whose commit point ends two or more
+                          cycles after the access, as section 11 states, and at the next
+                          one otherwise, with no overlap and no ILOCK
+   los                    LOS forces the gates off, then reacquisition
+   reset_mid              reset alone in mid-traffic, gate outputs in reset (S1), an APB
+                          access and a duty beat in the first cycle after reset
+   rx_on_time             receiver enabled under 15 % of the time at 1 MHz, M = 16
+   enabled_flops          share of flops with an enabled clock per cycle (section 1.3)
+                          at 1 MHz, M = 16, locked and tracking, every local phase
+                          active, one duty beat per phase per period, over 32 frames:
+                          under 5 %; also at NPH = 8, FINE_W = 6. The flop counts come
+                          from the FLOPS parameters and the table that the flop count
+                          check keeps equal to synthesis
+   track_from_lock        carrier-zero error over the first 4,000 periods after lock,
+                          seeds 1 to 5: under 250 ps RMS and 1 ns peak
+   range_100k_m1,         one module at the smallest and largest M that section 16 allows
+   range_100k_m11,        with the reset WIN.W, reset gains: lock under 200 periods
+   range_2m_m9,           (LOCK_COUNT + 4 frames at M = 221), tracking under 250 ps RMS
+   range_2m_m221          and 1 ns peak, 16 missed frames in holdover under 1 ns.
+                          Tracking is measured over 500 periods at M = 1 and 484 at
+                          M = 11 (100 kHz), and 4,000 at 2 MHz
+   range_m221_draws       one module at 2 MHz, M = 221, one draw of jitter and of the
+                          master's crystal (+100 or −100 ppm, the module at the other
+                          extreme) per seed, a link of 150 cycles and one local frame
+                          at the new P_NOM before the enable: lock within eight frames,
+                          and the carrier-zero error at the 18 master frame boundaries
+                          and at every valley of the 4,000 periods from the first TRACK
+                          read under 250 ps RMS and 1 ns peak. CI runs seeds 19 to 26,
+                          and the same check is swept over seeds 1 to 30 outside CI
+   long_chain_seq         frame reported 0.5 µs after the next boundary: lock, STATUS.SEQ
+                          against the master, a phase-count command applied at its
+                          boundary
+   corr_invalid           frames without CORR_VALID before lock, in holdover and to LOS
+   chain_2                two modules: hop calibration within 12 correction units,
+                          module 2 locks and stays under 1 ns peak
+   cal_sweep              hop delay at eight points across one coarse step, with and
+                          without 200 ps RMS jitter: HOP_DELAY equal to section 12.4
+                          from the harness timestamps and within its bound, every
+                          turnaround (12.5) and forwarded correction (12.1) recomputed,
+                          with the old hop delay before and the new one after the
+                          cycles of section 12.3 in which a done run's hop delay comes
+                          into use, constant residence, no request while a SYNC frame
+                          is in progress; also at NPH = 1, FINE_W = 4 and NPH = 8,
+                          FINE_W = 6
+   chain_2m_m9,           master and two modules at 2 MHz with M = 9 (M·T = 2,160
+   chain_2_mt2048,        cycles) and at 1.875 MHz with M = 8 (M·T = 2,048 cycles, the
+   chain_2048_short       least that section 16 allows in a chain), ±100 ppm, 200 ps
+                          RMS jitter (design review C1): both first runs end,
+                          the hop delay checked as in cal_sweep, CORR_VALID forwarded
+                          clear before and set after the cycles of section 12.3 in
+                          which the first done run's hop delay comes into use, the
+                          whole chain locked under
+                          200 periods and with the model, both modules under 250 ps RMS
+                          and 1 ns peak over 4,000 periods from their lock, then a run
+                          of 128 exchanges (LOG2 = 7) checked the same way, and every
+                          forwarded frame launched 958 to 960 cycles after the cycle of
+                          its leading edge (sections 4.3 and 12.1). At M·T = 2,048
+                          chain_2_mt2048 has a master link of 130 cycles and
+                          chain_2048_short one of 13.7 ns, as chain_2m_m9
+   cal_below_late         the module below held in OFF until the first run above has
+                          failed (design review C3): RETRY + 1 exchanges with dn_rx_en_o
+                          on for TIMEOUT + 1 cycles each, HOP_DELAY still 0, the repeat
+                          started by the 64th SYNC frame reported after CAL_FAIL,
+                          CORR_VALID clear until that run is done, done within 1,168
+                          periods of the enable below, then the module below locks with
+                          the model and stays under 1 ns peak over 30 frames
+   cal_responses          one module whose down line is answered by the test, RETRY = 0:
+                          a response with another tag and a CAL_REQ with the awaited tag
+                          are ignored, a response without SETTLED ends its exchange
+                          without a retry and the exchange is repeated after the next
+                          forwarded frame, every tag advances by one, dn_rx_en_o is high
+                          from L + 1 to the report of the ending response, HOP_DELAY
+                          equals section 12.4 from the harness timestamps, and a START
+                          written during a run is ignored while its LOG2 applies to the
+                          next run
+   cal_answer_busy        requests sent on the upstream line by the test after a SYNC
+                          frame flagged CAL_FOLLOWS: the first is answered 22 cycles
+                          after its report with the turnaround of section 12.5, a second
+                          one reported while that response is in progress is not
+                          answered, and a third one reported in the hold is answered. A
+                          module above that keeps to section 12.3 never sends the second
+   cal_end_sweep          two modules at 2 MHz, M = 9, without jitter, 72 runs of one
+                          exchange with the hop delay stepped by half a cycle, so that
+                          the end of a run meets the master-time conversion of the next
+                          forwarded frame: every HOP_DELAY, forwarded correction and
+                          residence checked as in cal_sweep
+   regs_meet              a W1C of EVENT.CAP from two cycles before to two cycles after
+                          a servo update that finds EVENT.CAP set, and a SEQJUMP_CNT clear
+                          around a sequence jump, each event's cycle taken from irq_o:
+                          in the event's cycle the frame is captured and EVENT.CAP stays
+                          set, and the counter reads 1. Earlier and later writes act in
+                          their order
+   version                VERSION read after reset, locked and after a reset in traffic
+                          without PSLVERR, equal to VP_VERSION_MAJOR and
+                          VP_VERSION_MINOR of the C header and to the release in the
+                          register table of the specification, which the test reads
+                          from the document itself. Writes with any strobes are ignored
+                          without error, and 0x0E8 and 0x0F8 stay outside the map
+   window_late            GUARD of 640 cycles at 1 MHz breaks the window rule of section
+                          16: the enable rises when the prediction is known, no sooner
+                          than the window start of the model and at least T + 16 cycles
+                          before the boundary, and every window ends with an update
+   chain_4_m8,            master and four modules from cold, crystals alternating at
+   chain_4_m16            ±100 ppm, 200 ps RMS jitter, seeds 1 to 3: whole chain locked
+                          under 200 periods, lock against the model, every module under
+                          250 ps RMS and 1 ns peak over 4,000 periods from its own lock,
+                          every hop checked as in cal_sweep, up_rx_en_o under 15 % after
+                          calibration at M = 16, with up_rx_en_o and dn_rx_en_o reported
+                          during and after calibration; chain_4 is chain_4_m16 at seed 1
+   chain_4_m16_every      chain_4_m16 at seed 1 with the register check of every window
+                          described below, from enable on. Tracking is shortened to
+                          1,600 periods from each module's lock so that the run stays
+                          within the time of one system test
+   chain_8                eight modules, 32 active phases (PHASE_CFG.BASE = 4·i): every
+                          module locks, STATUS.SEQ equals the master's sequence in three
+                          frames, every valley within 1 ns of g·T/32 over 48 periods,
+                          32 distinct phases in order in every period
+   respread_8_3           phase count 8 to 3 on two modules of four phases (one module at
+                          NPH = 8) in sawtooth mode: N changes at the commanded sequence
+                          in every module, every carrier steps by exactly T >> 6 per
+                          period and lands on round(g·T/N), no two active carriers share
+                          or swap an offset, the change completes within 32 periods, and
+                          every pulse is within one fine step of its command with every
+                          edge against the model
+   respread_3_8           3 to 8 in triangle mode with the same checks, the added phases
+                          starting in period k_a + D
+   respread_2_16_15       2 to 16 and, one frame later, 16 to 15 on the modules holding
+                          g = 0 to 3 and 12 to 15 (0 to 7 and 8 to 15 at NPH = 8), with
+                          the same checks and the starts at k_a + D + D_rest
+   respread_period        8 to 3 with the master's period one cycle longer from the next
+                          frame and P_NOM written to match: targets follow int(P), steps
+                          of T >> 6 of the period in force, the same checks
+   cmd_holdover           commands lost in holdover: an armed command applies at its
+                          sequence with CMD_APPLY only, a command never received is
+                          recovered from the active count at the next boundary with
+                          CMD_APPLY and CMD_LATE, and a sequence jump during the loss
+                          drops the pending command with CMD_DROP before the jump
+                          frame's own command applies at its sequence
+   cmd_off_drop           a command N 2 to 4 armed while locked, then CTRL.EN cleared
+                          before its boundary: CMD_STATUS not pending two cycles after
+                          STATE reads OFF, no command event and N still 2 in OFF across
+                          the boundary, and N 4 from the frames after the next enable
+   sawtooth_start         first pulse after every start (at lock and after GATE_EN is
+                          set again), in sawtooth mode and in triangle mode with the
+                          nominal rise inside MINP: within one fine step of the command
+   range_pulses_100k,     every edge against the model at 100 kHz (M = 8) and 2 MHz
+   range_pulses_2m        (M = 16), triangle and sawtooth, random dead times and minimum
+                          pulse, duties at both clamps with both clamps taken, no
+                          overlap, no on-time under two coarse steps; also at NPH = 1,
+                          FINE_W = 4 and NPH = 8, FINE_W = 6
+   catchup_step           the master's carrier moved back by 1.5 periods during LOS, so
+                          the step of the returning frame leaves the next valley in the
+                          past: the dropped periods produce no edges, every step falls
+                          while the gates are forced off, and the edges after the new
+                          lock match the model
+   window_rej_edge        ACQUIRE after the frequency step at 2 MHz, M = 9, and one extra
+                          CRC-valid SYNC frame far from every prediction, reported 3, 2,
+                          1, 0 and -1 cycles before the next window opens: no WIN_REJ and
+                          no WINREJ_CNT count before the opening cycle, WIN_REJ and one
+                          count from it on
+   pnom_shrink_off        BASE = 32 - NPH at N = 32, locked at P_NOM = 320 cycles, then
+                          CTRL.EN cleared and P_NOM = 160 cycles written, the clearing
+                          write swept over one period in 8 steps: no design assertion
+                          failure, every leg forced off in OFF, and every edge after
+                          the new lock against the model
+   base_write_running     BASE written while the gates run in sawtooth mode, N - 1 to 0,
+                          0 to N - 1, and N - 1 to 0 during a re-spread to 2N: running
+                          valleys distinct and in order, offset steps at most T >> 6,
+                          pulses within one fine step of the command, on-times at least
+                          MINP, no overlap, no design assertion failure, and every phase
+                          with g < N at round(g·T/N) at the end
+   period_word_status     PERIOD_INT and PERIOD_FRAC in the first access after every
+                          reset, two cycles after a P_NOM write in OFF, from the cycle
+                          after a frequency step stages its word, and two cycles after
+                          CTRL.EN is cleared: the staged word of the model
+   cal_settled_los        a CAL_REQ sent in LOS and after a phase step from LOS: the
+                          CAL_RESP carries SETTLED = 0, and SETTLED = 1 once locked
+   cal_follows_start      START with its access phase in R + 17 to R + 23 of a SYNC frame
+                          reported in R, and an exchange failing by time-out in L - 4 to
+                          L + 2 of a launch L: a frame with CAL_FOLLOWS is followed by
+                          the request that waited for it, and a frame without it by none
+   cal_start_last_busy    START in the last cycles of a done run, R + 27 to R + 33 +
+                          FINE_W: ignored while CAL_BUSY is set, a new run after, the run
+                          ends with CAL_DONE, and no design assertion fails
+   =====================  ================================================================
 
 Most tests compare a module's registers with the reference model after each
 window outcome. The three link tests do so after each case. In the chain tests a module is compared 160 cycles after each
