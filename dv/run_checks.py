@@ -343,8 +343,10 @@ def main():
                                                   logs / "sim-unit-servo.log", 900)))
 
     # Line and branch coverage of every testbench against the target
+    # Coverage is the longest check, about 28 minutes on the CI machine, so its
+    # limit leaves room above that
     checks.append(("coverage", lambda: make("coverage", build / "cov", ["JOBS=4"],
-                                            logs / "coverage.log", 1800)))
+                                            logs / "coverage.log", 2700)))
 
     # Formal proofs, every task of every file a check of its own
     checks.append(("formal-lint", lambda: make("formal-lint", build, [],
