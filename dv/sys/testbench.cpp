@@ -79,8 +79,11 @@ Line& attach_tx(Env& env, TxPort*& port_slot) {
   return line;
 }
 
-size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs) {
-  const std::vector<uint8_t> chips = manchester(encode_bits(f));
+namespace {
+
+// Chips placed on a line with the record of their frame
+size_t place_chips(Line& line, const std::vector<uint8_t>& chips, int64_t lead_fs, double cycle_fs,
+                   const Frame& f, unsigned index_base) {
   const int id = static_cast<int>(line.frames.size());
   std::vector<Transition> add;
   bool level = false;
@@ -95,7 +98,7 @@ size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs) {
     level = next;
   }
   LinkFrame lf;
-  lf.index = static_cast<unsigned>(id);
+  lf.index = index_base + static_cast<unsigned>(id);
   lf.plan.frame = f;
   *lf.chips = chips;
   lf.lead_fs = add.front().t;
@@ -107,6 +110,18 @@ size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs) {
     line.transitions.insert(at, tr);
   }
   return static_cast<size_t>(id);
+}
+
+}  // namespace
+
+size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs) {
+  return place_chips(line, manchester(encode_bits(f)), lead_fs, cycle_fs, f, 0);
+}
+
+size_t inject_chips(Line& line, const std::vector<uint8_t>& chips, int64_t lead_fs, double cycle_fs) {
+  Frame f;
+  f.type = kReserved;
+  return place_chips(line, chips, lead_fs, cycle_fs, f, 0x8000u);
 }
 
 AccessPlan::AccessPlan(Dut& d) {

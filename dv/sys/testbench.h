@@ -112,6 +112,10 @@ Line& attach_tx(Env& env, TxPort*& port_slot);
 // Frame sent on a line from outside any module, without jitter; returns its index
 size_t inject(Line& line, const Frame& f, int64_t lead_fs, double cycle_fs);
 
+// Raw chips sent on a line, recorded as a reserved frame with index 0x8000 and
+// up; the line returns low after the last chip
+size_t inject_chips(Line& line, const std::vector<uint8_t>& chips, int64_t lead_fs, double cycle_fs);
+
 // CAL_CTRL with its fields (section 13.2)
 inline uint32_t cal_ctrl(unsigned log2, unsigned retry, unsigned timeout, bool start) {
   return (timeout << 16) | (retry << 4) | (log2 << 1) | (start ? 1u : 0u);

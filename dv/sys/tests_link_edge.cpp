@@ -94,36 +94,6 @@ unsigned frame_ahead(Env& env, Bench& b, double ahead_fs, double* lead) {
   return j;
 }
 
-// Raw chips placed on a line; the line returns low after the last chip
-size_t inject_chips(Line& line, const std::vector<uint8_t>& chips, int64_t lead_fs, double cycle_fs) {
-  const int id = static_cast<int>(line.frames.size());
-  std::vector<Transition> add;
-  bool level = false;
-  for (size_t c = 0; c <= chips.size(); ++c) {
-    const bool next = c < chips.size() ? chips[c] != 0 : false;
-    if (next == level) continue;
-    Transition tr;
-    tr.t = lead_fs + std::llround(static_cast<double>(c) * kChipCycles * cycle_fs);
-    tr.level = next;
-    tr.frame = id;
-    add.push_back(tr);
-    level = next;
-  }
-  LinkFrame lf;
-  lf.index = 0x8000u + static_cast<unsigned>(id);
-  lf.plan.frame.type = kReserved;
-  *lf.chips = chips;
-  lf.lead_fs = add.front().t;
-  lf.end_fs = add.back().t;
-  line.frames.push_back(lf);
-  for (const Transition& tr : add) {
-    auto at = std::upper_bound(line.transitions.begin(), line.transitions.end(), tr.t,
-                               [](int64_t t, const Transition& x) { return t < x.t; });
-    line.transitions.insert(at, tr);
-  }
-  return static_cast<size_t>(id);
-}
-
 // Chips of a SYNC frame up to bit, then a chip pair at level, then count chips at level
 std::vector<uint8_t> violation_run(const Frame& f, unsigned bit, bool level, unsigned count) {
   std::vector<uint8_t> chips = manchester(encode_bits(f));
