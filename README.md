@@ -96,29 +96,31 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Lock from cold, one module, M = 8 / M = 16 | under 200 periods | 78 / 134 periods | sys/lock_cold_m8, sys/lock_cold_m16 |
 | Whole-chain cold start, four modules, M = 16, seeds 1 to 3 | under 200 periods | 172 periods at every seed | sys/chain_4_m16 |
 | Whole-chain cold start, four modules, M = 8, seeds 1 to 3 | under 200 periods | 116 periods at every seed | sys/chain_4_m8 |
-| Carrier-zero error of module 4, M = 16, 4,000 periods from its lock, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 145 / 224 / 271 ps RMS, 423 / 554 / 553 ps peak (seed 3 missed, see known issues) | sys/chain_4_m16 |
-| Carrier-zero error of module 4, M = 8, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 181 / 115 / 148 ps RMS, 813 / 423 / 358 ps peak | sys/chain_4_m8 |
-| Carrier-zero error, first 4,000 periods after lock, one module, seeds 1 to 5 | 250 ps RMS, 1 ns peak | 52 to 101 ps RMS, 193 to 468 ps peak | sys/track_from_lock |
-| Eight modules, 32 phases | every module locked, carriers at g·T/32, 1 ns peak | locked by 180 periods, sequences agree, valleys in order, 1,009 to 1,188 ps worst valley error (missed, see known issues) | sys/chain_8 |
-| Holdover error after 16 missed frames | under 1 ns | 54 ps peak, 26 ps RMS | sys/holdover_16 |
-| Lock, tracking and holdover at 100 kHz, M = 1 / M = 11 | under 200 periods, 250 ps RMS, 1 ns | 9 / 90 periods, 106 / 69 ps RMS, holdover 35 / 57 ps | sys/range_100k_m1, sys/range_100k_m11 |
-| Lock, tracking and holdover at 2 MHz, M = 9 / M = 221 | under 200 periods, 250 ps RMS, 1 ns | 108 / 1,813 periods, 74 / 89 ps RMS, holdover 33 / 77 ps (M = 221 lock missed, see known issues) | sys/range_2m_m9, sys/range_2m_m221 |
-| Calibrated minus true hop delay, 8 exchanges, FINE_W = 4 / 5 / 6 | section 12.4 bound, 249 ps at FINE_W = 5 | without jitter 6 / 14 / 10 ps worst, with 200 ps RMS jitter 141 / 100 / 84 ps worst | sys/cal_sweep |
+| Carrier-zero error of module 4, M = 16, 4,000 periods from its lock, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 96 / 212 / 248 ps RMS, 292 / 554 / 423 ps peak | sys/chain_4_m16 |
+| Carrier-zero error of module 4, M = 8, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 153 / 103 / 104 ps RMS, 813 / 227 / 359 ps peak | sys/chain_4_m8 |
+| Carrier-zero error, first 4,000 periods after lock, one module, seeds 1 to 5 | 250 ps RMS, 1 ns peak | 55 to 91 ps RMS, 244 to 506 ps peak | sys/track_from_lock |
+| Eight modules, 32 phases | every module locked, carriers at g·T/32, 1 ns peak | locked by 180 periods, sequences agree, valleys in order, 1,068 to 1,376 ps worst valley error at six modules (missed, see known issues) | sys/chain_8 |
+| Holdover error after 16 missed frames | under 1 ns | 52 ps peak, 25 ps RMS | sys/holdover_16 |
+| Lock, tracking and holdover at 100 kHz, M = 1 / M = 11 | under 200 periods, 250 ps RMS, 1 ns | 9 / 90 periods, 78 / 69 ps RMS, holdover 35 / 67 ps | sys/range_100k_m1, sys/range_100k_m11 |
+| Lock, tracking and holdover at 2 MHz, M = 9 / M = 221 | under 200 periods, 250 ps RMS, 1 ns | 108 / 1,813 periods, 74 / 86 ps RMS, holdover 34 / 56 ps (M = 221 lock missed, see known issues) | sys/range_2m_m9, sys/range_2m_m221 |
+| Tracking at 2 MHz, M = 221, one frame at the new P_NOM before the enable, 30 draws of jitter and ±100 ppm offsets | 250 ps RMS, 1 ns peak | 88 to 231 ps RMS and 163 to 529 ps peak at the frame boundaries, 86 to 235 ps RMS and 205 to 553 ps peak at every valley, lock after 1,590 periods | sys/range_m221_draws (seeds 19 to 26 in `make test`, seeds 1 to 30 with `make sys SYS_TESTS=range_m221_draws SEED=n`) |
+| Calibrated minus true hop delay, 8 exchanges, FINE_W = 4 / 5 / 6 | section 12.4 bound, 249 ps at FINE_W = 5 for the terms that the testbench models | without jitter 6 / 11 / 10 ps worst, with 200 ps RMS jitter 141 / 76 / 84 ps worst | sys/cal_sweep |
 | Phase count 8 to 3, two modules | within 32 periods, pulses within one fine step | 27 periods, 0 fine steps | sys/respread_8_3 |
 | Phase count 3 to 8, and 2 to 16 then 15 during the re-spread | no collision, pulses within one fine step | 29 and 36 periods, 0 fine steps | sys/respread_3_8, sys/respread_2_16_15 |
 | Receiver front end enabled, M = 16, after calibration | under 15 % | 13.7 % at every module of the four-module chain | sys/chain_4_m16, sys/rx_on_time |
 | Down receiver enabled during and after calibration | none stated | about 20 % during the run, 0 % after | sys/chain_4_m16 |
-| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, M = 16 | under 5 % | 2.68 % at NPH = 4, 4.23 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
+| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, M = 16 | under 5 % | 2.67 % at NPH = 4, 4.22 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
 | Fault input to gates off | 6 cycles | 3 cycles | sys/fault |
 | Module reset alone in a locked chain | under 200 periods | 128 periods | sys/module_reset_alone |
-| Two-module chain at M·T = 2,160 / 2,048 cycles, the least a chain allows | under 200 periods, 250 ps RMS, 1 ns peak, no forwarded frame delayed | 183 / 174 periods, module 2 at 131 / 140 ps RMS, 541 / 631 ps peak, every frame launched 958 to 960 cycles after its leading edge | sys/chain_2m_m9, sys/chain_2_mt2048 |
+| Two-module chain at M·T = 2,160 / 2,048 cycles, the least a chain allows | under 200 periods, 250 ps RMS, 1 ns peak, no forwarded frame delayed | 183 / 174 periods, module 2 at 120 / 97 ps RMS, 541 / 566 ps peak, every frame launched 958 to 960 cycles after its leading edge | sys/chain_2m_m9, sys/chain_2_mt2048 |
 | Module below enabled after a failed first run | CORR_VALID clear until a run is done, repeat after 64 frames | clear on all 77 frames before the run, repeat on the 64th frame, done 1,040 periods after the enable | sys/cal_below_late |
-| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +5.9 ps (39,610 cells, 8,995 flops, 6,212 µm²) | make synth |
-| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +203.2 / +505.6 ps, hold +42.8 / +8.9 ps | make pnr |
-| Router DRC violations, unrouted nets | 0 | 0, 0 (44,023 cells, 6,595 µm² in a 12,392 µm² core) | make pnr |
+| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +37.8 ps (39,922 cells, 8,988 flops, 6,240 µm²); the launch skew check is left to the layout (see known issues) | make synth |
+| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +24.9 / +40.6 ps, hold +44.5 / +11.2 ps; the setup figures are those of the launch skew check | make pnr |
+| Launch delay of `dn_tx_o` minus that of `up_tx_o`, WC and BC | within ±50 ps (section 12.4) | −5.6 / −1.4 ps (372.8 − 378.4 ps and 195.7 − 197.1 ps, latest rising edges) | make pnr |
+| Router DRC violations, unrouted nets | 0 | 0, 0 (44,024 cells, 6,595 µm² in a 12,447 µm² core) | make pnr |
 | Routed netlist against the RTL | equal | proved | make equiv |
 | Synthesized netlist | passes a lock and pulses test, leaves reset known | sys/pulses passes (1,272 edges), every control output known from the second reset cycle | make gate-sim |
-| Line and branch coverage of the RTL | 90 % | 96.1 % lines, 97.6 % branches, 46 of 50 cover points hit and 4 excluded with reasons | make coverage |
+| Line and branch coverage of the RTL | 90 % | 96.3 % lines, 97.8 % branches, 46 of 50 cover points hit and 4 excluded with reasons | make coverage |
 
 The enabled-flop share counts every flop except those named in section 1.3 of
 the specification. A gated flop counts in each cycle in which its gate is
@@ -146,38 +148,41 @@ the absence of data corruption cannot be claimed yet.
   longer. Each of these was traced to the model, the test or a wording of the
   specification as far as it was followed, but three were not followed to
   the end, and no run showed an overlap, a dead-time breach, a watchdog or a
-  hang. The soak tests and the new link tests found four faults of the RTL,
+  hang. These probes ran with the lock gains of the previous release. With
+  the current ones seed 1 passes at NPH = 1 and NPH = 8, and the other probe
+  seeds were not run again.
+- sys/soak_chain2 seed 2 in CI stops on PHASE_STATUS.ACTIVE of module 2 after
+  a phase step whose step cycle S comes after the valley of the period in
+  progress. The RTL lets that valley pass and sends the record of S + 4 with
+  N = 0, as section 7.2 gives, while the model moves the valleys at the
+  decision and expects a second record. The model is at fault. A model that
+  moves the valleys at S passes this seed but broke sys/pulses and sys/los,
+  so it did not land. The soak tests and the new link tests found four faults of the RTL,
   now fixed: a pending phase-count command that stayed pending for ever
   across OFF, a phase started by a re-spread that could lose its first
   valley, a window held past its end by a frame already in decode, and a
   forwarded frame that could carry CORR_VALID with the old hop delay.
-- Module 4 of the four-module chain at M = 16 tracks at 271 ps RMS against
-  250 ps at seed 3 (seeds 1 and 2 give 145 and 224 ps). Its mean offset of
-  about −220 ps is the sum of three calibrated hop errors (+28, +45 and
-  +143 ps), each the mean jitter of the 16 edges of its eight exchanges. More
-  exchanges per run would cost the cold-start budget. Refining the first run
-  to 64 exchanges after it is done keeps the cold start and brought module 4
-  to 130 ps RMS in a copy of the RTL (sys/chain_4_m16, seed 3). It is not
-  taken: its extra exchanges keep module 4's receiver on for 15.8 % from the
-  end of its calibration in sys/chain_4_m16_every, against 15 %, and the
-  test's link model draws calibration and SYNC frames from one jitter stream,
-  so the schedules cannot yet be compared like for like (design review,
-  section 6). A refinement to 16 exchanges left seed 3 at 255 ps RMS, and a
-  reset LOG2 of 4 gave 222 ps but moved the lock of sys/chain_2m_m9 to 255
-  periods and the peak of sys/chain_4_m8 seed 1 to 1,074 ps.
-- At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,075 ps
-  peak against 1 ns, at 220 ps RMS. At this M module 4 can lock with up to
-  about 0.9 ns of carrier error, which the track gains remove over about 400
-  periods (sys/chain_4_m8 seed 1, read with a diagnostic in a copy of the
-  test: −712 ps at lock), so its peak depends on the jitter drawn.
-- In the eight-module chain four modules put a valley 1,009 to 1,188 ps from
-  g·T/32 right after the last module locks, against 1 ns. A frequency error
-  is left at lock, which the track gains remove over about 20 frames. Tried in
-  copies of the RTL: a lower reset LOCK_THRESH changes nothing, and a lock
-  count that restarts on drift together with the full acquire gains in the
-  first hand-over updates meets 1 ns but moves the last lock from 180 to 236
-  periods against 200, so neither was taken. At seeds 2 to 12, outside the
-  test list, the valley target is also missed at seeds 2, 5, 7 and 9 (worst
+- At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,205 ps
+  peak against 1 ns, at 185 ps RMS (1,075 ps with the lock gains of the
+  previous release). At this M module 4 can lock with up to about 0.9 ns of
+  carrier error, which the loop removes over some hundreds of periods
+  (sys/chain_4_m8 seed 1, read with a diagnostic in a copy of the test:
+  −712 ps at lock), so its peak depends on the jitter drawn.
+- Module 4 of the four-module chain at M = 16 meets 250 ps RMS at seed 3 by a
+  thin margin (248 ps). Its mean offset is the sum of three calibrated hop
+  errors (+28, +45 and +143 ps at that seed), each the mean jitter of the 16
+  edges of its eight exchanges, and a refinement of the first run was
+  reviewed and not taken (design review, section 6).
+- In the eight-module chain six modules put a valley 1,068 to 1,376 ps from
+  g·T/32 right after the last module locks, against 1 ns (four modules at
+  1,009 to 1,188 ps with the lock gains of the previous release, which the
+  tracking at M = 221 needed changed). A frequency error is left at lock,
+  which the hand-over removes over many frames. Tried in copies of an
+  earlier RTL: a lower reset LOCK_THRESH changes nothing, and a lock count
+  that restarts on drift together with the full acquire gains in the first
+  hand-over updates meets 1 ns but moves the last lock from 180 to 236
+  periods against 200, so neither was taken. With the earlier gains, at
+  seeds 2 to 12 outside the test list, the valley target was also missed at seeds 2, 5, 7 and 9 (worst
   1,978 ps, mostly at modules 6 to 8), and the last module locks after up to
   276 periods. Each module from the second on takes its CORR_VALID re-step
   about four frames before lock, which copies one frame's timestamp noise
@@ -190,7 +195,8 @@ the absence of data corruption cannot be claimed yet.
   it sets CTRL.EN, so the first window after the phase step misses (section
   5.2 of the specification) and a second phase step costs a frame. With one
   local frame at the new P_NOM before the enable the module locks after 1,580
-  periods.
+  periods. Tracking at that M meets its targets over 30 draws
+  (sys/range_m221_draws).
 - The master-time unit keeps ten offset flops and a merged control bit that
   synthesis finds to be sign copies or constant. A version without them
   could not be related to its RTL by the equivalence check, so the unit is
@@ -211,10 +217,11 @@ the absence of data corruption cannot be claimed yet.
 - A FRAME or P_NOM write in OFF in the middle of a frame makes the first
   window after the next phase step miss, which costs about two frames of
   relock (section 5.2 of the specification).
-- The synthesis margin is thin: +5.9 ps of setup slack at the slow corner
-  with the estimated clock tree (the synthesizer's own estimate is +4.5 ps).
-  Routing meets timing at both corners with margin, but an RTL change must
-  re-run `make synth` and `make pnr`.
+- Synthesis cannot place the launch skew check of the transmitter lines
+  (section 12.4), so its own layout estimate misses that check by 28 ps
+  while its netlist timing meets every path. The routed layout meets the
+  check, and its setup slack is that check's. An RTL change must re-run
+  `make synth` and `make pnr`.
 - One track update of the servo on an earlier RTL put the integrator one term
   off the model. The servo's datapath was read for that fault and none was
   found, and the registers of every module of the chain tests are now compared
@@ -222,7 +229,9 @@ the absence of data corruption cannot be claimed yet.
   mismatch, so the case is not reproduced but not explained either.
 - The model does not extend a window's hold for a frame flagged CAL_FOLLOWS,
   and a late FRAME write renumbers a valley but keeps the planned offsets in
-  the model (verification plan). The soak tests leave out on purpose the
+  the model, and the model does not leave out the valleys that a shorter
+  period word drops (section 7.3 of the specification, verification plan).
+  The soak tests leave out on purpose the
   fragment of a frame cut by the front end's wake-up, PHASE_CFG.BASE, the
   fault inputs and P_NOM writes while enabled (verification plan).
 - A phase-count command armed in the first cycle in which its boundary's
@@ -236,3 +245,16 @@ the absence of data corruption cannot be claimed yet.
   several frames (212 periods to relock in one soak run against 200). Moving
   by the whole error was reviewed and needs three fixes before it can be
   taken (design review, section 7).
+- A module that locks while the rest of the chain re-spreads took the new
+  phase count at once in ACQUIRE and starts its added phases before k_a + D,
+  where a moving phase of another module can pass over them (design review,
+  section 9, P1). A period change of more than T/N during a re-spread can
+  move a moving phase past T, and a P_NOM write while the gates run can move
+  an offset by more than T/64 (P2 and P3). D_rest does not count a
+  re-spread that added no phases, so the next change can start its phases a
+  period before the last phase of that re-spread lands (P4). No test covers
+  these cases.
+- A frame whose leading edge comes before a late window opens, whose
+  timestamp lies in the window and whose report falls in the window's last
+  open cycle, is counted as a miss. Judging it would move the decision past
+  the D of section 6.1.
