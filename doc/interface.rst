@@ -523,11 +523,13 @@ carries. A frequency step leaves e_last unchanged. A frame that meets the
 threshold right after a re-step on the threshold takes a frequency step
 instead, because an error that returns in the next frame is a frequency error
 and not a jump of the correction. Its D is the drift of one frame, so it
-removes half of that frequency error. The threshold
-rule takes out a correction that changes by a hop delay while CORR_VALID stays
-clear, which happens when the hop above an upstream module completes its
-calibration before the hops below it. A small change of the correction stays
-below the threshold and is removed by the loop.
+removes half of that frequency error. A re-step on the threshold and the
+frequency step that follows one are acquire updates that the servo turns into
+steps; the other steps are decided with the window. The threshold rule takes
+out a correction that changes by a hop delay while CORR_VALID stays clear,
+which happens when the hop above an upstream module completes its calibration
+before the hops below it. A small change of the correction stays below the
+threshold and is removed by the loop.
 
 Only updates of frames with CORR_VALID set count toward LOCK_COUNT, and a
 step, a re-step, a miss and an update with \|e\| ≥ LOCK_THRESH restart the
@@ -846,10 +848,12 @@ where R is the cycle in which the frame is reported. In cycle S + 4 it sends
 the record of the period in progress with its moved times. When the commit
 point of the next valley ended in cycle S − 2 or earlier, at its time before
 the step, it then sends that committed period again with its moved times, in
-cycle S + 13. A commit point that ended in cycle S − 1 or S is dropped and
-taken again at its moved time, as any commit point. A step record
-that would come within 8 cycles of the record before it waits until 8 cycles
-have passed, and the second record follows the first by 9 cycles.
+cycle S + 13. A commit point that ended in S − 2 sends no record of its own in
+S + 2; its period is sent only in S + 13. A commit point that ended in cycle
+S − 1 or S is dropped and taken again at its moved time, as any commit point.
+A step record that would come within 8 cycles of the record before it waits
+until 8 cycles have passed, and the second record follows the first by 9
+cycles.
 
 The commit point of phase i for its valley V_i(k) is the edge that ends the
 cycle COMMIT_LEAD = 32 cycles before the cycle that holds V_i(k). There the
@@ -1166,11 +1170,10 @@ launch time has a fine part of 0. M periods must exceed the chain latency
 (about one frame length per hop) plus the window.
 
 A SYNC frame reported in cycle r is launched at the edge that starts cycle
-r + 23, whatever calibration is in progress. When the previous forwarded frame
-or its gap still occupies ``dn_tx_o`` in cycle r, it is launched 45 cycles
-after the last chip of that frame instead, and the residence includes the
-wait. Only SYNC frames far closer than section 16 allows meet this, with 24 to
-44 cycles of idle line between them. A calibration request never delays the
+r + 23, or 45 cycles after the last chip of the previous forwarded frame when
+that is later, and the residence includes the wait. This holds whatever
+calibration is in progress. Only SYNC frames far closer than section 16 allows
+meet the wait, with 24 to 44 cycles of idle line between them. A calibration request never delays the
 launch, because a request is launched only while the upstream receiver has no
 frame in progress (section 12.3). A request and its minimum
 gap take 408 cycles, and a SYNC frame is reported at least 920 cycles after
