@@ -1173,12 +1173,12 @@ A SYNC frame reported in cycle r is launched at the edge that starts cycle
 r + 23, or 45 cycles after the last chip of the previous forwarded frame when
 that is later, and the residence includes the wait. This holds whatever
 calibration is in progress. Only SYNC frames far closer than section 16 allows
-meet the wait, with 24 to 44 cycles of idle line between them. A calibration request never delays the
-launch, because a request is launched only while the upstream receiver has no
-frame in progress (section 12.3). A request and its minimum
-gap take 408 cycles, and a SYNC frame is reported at least 920 cycles after
-its leading edge was taken, so the request has left the line before the frame
-is reported. The residence of a forwarded frame is therefore its report
+meet the wait, with 24 to 44 cycles of idle line between them. A calibration
+request never delays the launch, because a request is launched only while the
+upstream receiver has no frame in progress (section 12.3). A request and its
+minimum gap take 408 cycles, and a SYNC frame is reported at least 920 cycles
+after its leading edge was taken, so the request has left the line before the
+frame is reported. The residence of a forwarded frame is therefore its report
 latency plus 23 cycles, at every exchange count and every frame spacing that
 section 16 allows (M·T ≥ 2,048 cycles in a calibrating chain).
 
