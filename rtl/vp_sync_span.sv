@@ -26,6 +26,8 @@ module vp_sync_span
     input logic          active_i,
     input logic          ready_i,
     input logic          flush_i,
+    input logic          move_i,
+    input stime_t        step_val_i,
     input logic          fresh_i,
     input seq_t          step_seq_i,
     input logic          load_i,
@@ -85,6 +87,21 @@ module vp_sync_span
   } span_state_e;
 
   // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // 32-bit add as two halves, the upper one for both carries
+  function automatic time_t add_split(time_t a, time_t b);
+    logic [  HALF_W:0] low;
+    logic [HALF_W-1:0] high_0;
+    logic [HALF_W-1:0] high_1;
+    low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
+    high_0 = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W];
+    high_1 = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_1 : high_0, low[HALF_W-1:0]};
+  endfunction
+
+  // ===========================================================================
   // State
   // ===========================================================================
 
@@ -95,7 +112,12 @@ module vp_sync_span
   seq_t        [QUEUE_DEPTH-1:0] queue_seq_d;
   logic        [QUEUE_CNT_W-1:0] queue_cnt_q;
   logic        [QUEUE_CNT_W-1:0] queue_cnt_d;
+  seq_t                          tail_q;
+  seq_t                          tail_d;
   logic                          flush_q;
+  logic                          move_q;
+  time_t                         step_off_q;
+  time_t                         step_off_d;
 
   // Window in progress
   span_state_e                   state_q;
@@ -141,7 +163,8 @@ module vp_sync_span
   // Flop count behind the gate, for the power figures
   // verilog_format: off
   localparam int unsigned QUEUE_FLOPS  = $bits(queue_zf_q) + $bits(queue_seq_q) +
-                                         $bits(queue_cnt_q);
+                                         $bits(queue_cnt_q) + $bits(tail_q) + $bits(move_q) +
+                                         $bits(step_off_q);
   localparam int unsigned SPAN_FLOPS   = $bits(state_q) + $bits(accept_q) + $bits(ack_q) +
                                          $bits(zf_q) + $bits(seq_q) + $bits(pred_q) + $bits(lo_q) +
                                          $bits(hi_q) + $bits(on_cycle_q) + $bits(off_cycle_q) +
@@ -220,7 +243,7 @@ module vp_sync_span
     unique case (state_q)
       // Expected sequence and boundary time latched at the start
       SP_IDLE: begin
-        if (active_i && ready_i && !flush_q && (queue_cnt_q != '0)) begin
+        if (active_i && ready_i && !flush_q && !move_q && (queue_cnt_q != '0)) begin
           queue_pop = 1'b1;
           start_d = coarse_i;
           zf_d = queue_zf_q[0];
@@ -325,51 +348,87 @@ module vp_sync_span
 
   logic queue_push;
   logic queue_push_own;
+  seq_t load_adj;
+  seq_t own_seq;
   seq_t push_seq;
+  seq_t tail_rec;
+  seq_t own_diff;
+  logic own_ahead;
+  logic own_take;
+  logic push_take;
+  time_t [QUEUE_DEPTH-1:0] queue_zf_moved;
 
   // A record whose next valley opens a frame announces that boundary
   assign queue_push = rec_valid_i && rec_i.next_boundary && active_i;
 
-  // The first record after a step is the period in progress. When that period
-  // opens a frame later than the stepping frame's, the boundary was passed
-  // between the report and the step, and it still needs its window.
-  assign queue_push_own = rec_valid_i && fresh_i && rec_i.boundary && (rec_i.seq != step_seq_i) &&
-      active_i;
+  // The first record after a step is the period in progress, and a boundary
+  // that opens it may still need its window
+  assign queue_push_own = rec_valid_i && fresh_i && rec_i.boundary && active_i;
 
   // A sequence load renumbers the queued boundaries. Records built before the
   // load reaches the time base arrive up to one cycle after the load pulse, so
   // they are renumbered as well.
-  assign push_seq = rec_i.seq + 1'b1 + ((load_i || load_late_i) ? load_delta_i : '0);
+  assign load_adj = (load_i || load_late_i) ? load_delta_i : '0;
+  assign own_seq = rec_i.seq + load_adj;
+  assign push_seq = rec_i.seq + 1'b1 + load_adj;
+
+  // Boundaries are queued once and in order. After a step the records of the
+  // period in progress and of the committed period announce boundaries that
+  // are queued already, so only a sequence after the last one queued is taken.
+  // The compare is made in the record's own numbering, with the last sequence
+  // taken back over a load the record has not seen, to keep one subtraction
+  // after the record.
+  assign tail_rec = load_late_i ? tail_q - load_delta_i : tail_q;
+  assign own_diff = rec_i.seq - tail_rec;
+  assign own_ahead = (own_diff != '0) && !own_diff[SEQ_W-1];
+  assign own_take = queue_push_own && own_ahead;
+  assign push_take = queue_push &&
+      (own_take || (!own_diff[SEQ_W-1] && (own_diff != {1'b0, {(SEQ_W - 1) {1'b1}}})));
+
+  // A step keeps the queued windows where they were in absolute time. Their
+  // boundaries move with the reference carrier, by the step value registered
+  // in the cycle before, and no record or window start falls in that cycle.
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_move
+    assign queue_zf_moved[i] = move_q ? add_split(queue_zf_q[i], step_off_q) : queue_zf_q[i];
+  end
+
+  assign step_off_d = move_i ? time_t'(step_val_i) : step_off_q;
 
   always_comb begin
-    queue_zf_d  = queue_zf_q;
+    queue_zf_d  = queue_zf_moved;
     queue_seq_d = queue_seq_q;
     queue_cnt_d = queue_cnt_q;
+    tail_d      = tail_q;
 
     if (load_i) begin
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
         queue_seq_d[i] = queue_seq_q[i] + load_delta_i;
       end
+      tail_d = tail_q + load_delta_i;
     end
 
-    // The flush is registered, to keep the decision off the queue
+    // The flush is registered, to keep the decision off the queue. Only
+    // boundaries after the stepping frame's follow it.
     if (flush_q || abort_i) begin
       queue_cnt_d = '0;
+      tail_d = step_seq_i;
     end else begin
       if (queue_pop) begin
         queue_zf_d[0]  = queue_zf_d[1];
         queue_seq_d[0] = queue_seq_d[1];
         queue_cnt_d    = queue_cnt_d - 1'b1;
       end
-      if (queue_push_own && (queue_cnt_d < QUEUE_CNT_W'(QUEUE_DEPTH))) begin
+      if (own_take && (queue_cnt_d < QUEUE_CNT_W'(QUEUE_DEPTH))) begin
         queue_zf_d[queue_cnt_d[0]] = rec_i.z_cur;
-        queue_seq_d[queue_cnt_d[0]] = rec_i.seq;
+        queue_seq_d[queue_cnt_d[0]] = own_seq;
         queue_cnt_d = queue_cnt_d + 1'b1;
+        tail_d = own_seq;
       end
-      if (queue_push && (queue_cnt_d < QUEUE_CNT_W'(QUEUE_DEPTH))) begin
+      if (push_take && (queue_cnt_d < QUEUE_CNT_W'(QUEUE_DEPTH))) begin
         queue_zf_d[queue_cnt_d[0]] = rec_i.z_next;
         queue_seq_d[queue_cnt_d[0]] = push_seq;
         queue_cnt_d = queue_cnt_d + 1'b1;
+        tail_d = push_seq;
       end
     end
   end
@@ -388,7 +447,8 @@ module vp_sync_span
   // Open for records, reports, compare hits and restarts, and while an outcome
   // waits for its hand-over
   assign gate_en = !waiting || rec_valid_i || judge_i || hit_on || hit_off || flush_i || flush_q ||
-      ((state_q == SP_IDLE) && active_i && ready_i && !flush_q && (queue_cnt_q != '0)) ||
+      move_i || move_q ||
+      ((state_q == SP_IDLE) && active_i && ready_i && !flush_q && !move_q && (queue_cnt_q != '0)) ||
       ((state_q inside {SP_PRIOR, SP_HOLD}) && !hold_i) || abort_i || load_i;
 
   vp_clock_gate #(
@@ -405,7 +465,10 @@ module vp_sync_span
       queue_zf_q <= '0;
       queue_seq_q <= '0;
       queue_cnt_q <= '0;
+      tail_q <= '0;
       flush_q <= 1'b0;
+      move_q <= 1'b0;
+      step_off_q <= '0;
       state_q <= SP_IDLE;
       accept_q <= 1'b0;
       ack_q <= 1'b0;
@@ -429,7 +492,10 @@ module vp_sync_span
       queue_zf_q <= queue_zf_d;
       queue_seq_q <= queue_seq_d;
       queue_cnt_q <= queue_cnt_d;
+      tail_q <= tail_d;
       flush_q <= flush_i;
+      move_q <= move_i;
+      step_off_q <= step_off_d;
       state_q <= state_d;
       accept_q <= accept_d;
       ack_q <= ack_i;
@@ -484,16 +550,39 @@ module vp_sync_span
   // ===========================================================================
 
   logic idle_stable;
+  int   queue_fill;
+  seq_t queue_last;
+
+  // Entries after the pop and the pushes, none dropped for lack of room
+  assign queue_fill = int'(queue_cnt_q) - int'(queue_pop) + int'(own_take) + int'(push_take);
+  assign queue_last = (queue_cnt_q == QUEUE_CNT_W'(QUEUE_DEPTH)) ? queue_seq_q[1] : queue_seq_q[0];
 
   // A closed gate must not hide a change
-  assign idle_stable = (state_d == state_q) && (queue_cnt_d == queue_cnt_q);
+  assign idle_stable = (state_d == state_q) && (queue_cnt_d == queue_cnt_q) && (tail_d == tail_q) &&
+      (step_off_d == step_off_q);
 
   `VP_ASSERT(a_gate_idle_stable, !gate_en |-> idle_stable, clk_i, rst_ni)
-  `VP_ASSERT(
-      a_queue_no_overflow,
-      queue_push && !flush_q && !abort_i |-> (queue_cnt_q < QUEUE_CNT_W'(QUEUE_DEPTH)) || queue_pop,
-      clk_i, rst_ni)
+  `VP_ASSERT(a_queue_no_overflow, !flush_q && !abort_i |-> (queue_fill <= QUEUE_DEPTH), clk_i,
+             rst_ni)
   `VP_ASSERT(a_queue_count, queue_cnt_q <= QUEUE_CNT_W'(QUEUE_DEPTH), clk_i, rst_ni)
+
+  // Every boundary after the stepping frame's is queued once, in order, and
+  // none is skipped
+  `VP_ASSERT(a_queue_no_gap, !flush_q && !abort_i && own_take |-> (own_diff == SEQ_W'(1)), clk_i,
+             rst_ni)
+  `VP_ASSERT(a_queue_no_gap_next,
+             !flush_q && !abort_i && push_take && !own_take |-> (own_diff == '0), clk_i, rst_ni)
+  `VP_ASSERT(a_queue_order,
+             queue_cnt_q == QUEUE_CNT_W'(2) |-> (queue_seq_q[1] == queue_seq_q[0] + 1'b1), clk_i,
+             rst_ni)
+  `VP_ASSERT(a_queue_tail, queue_cnt_q != '0 |-> (tail_q == queue_last), clk_i, rst_ni)
+
+  // The queue moves with a step while the window unit is idle, with no record
+  // in the same cycle, and keeps every boundary it holds
+  `VP_ASSERT(a_move_idle, move_q |-> (state_q == SP_IDLE) && !rec_valid_i && !flush_q, clk_i,
+             rst_ni)
+  `VP_ASSERT(a_move_keeps, move_q && !abort_i |=> (queue_cnt_q == $past(queue_cnt_q)), clk_i,
+             rst_ni)
   `VP_ASSERT(a_ack_when_done, ack_i |-> done_o, clk_i, rst_ni)
   `VP_ASSERT(a_done_stable, done_o && !ack_i && !abort_i |=> done_o && $stable(accept_o), clk_i,
              rst_ni)

@@ -47,6 +47,7 @@ module vp_sync_state
     output logic         span_ready_o,
     output logic         span_ack_o,
     output logic         queue_flush_o,
+    output logic         queue_move_o,
 
     // Lock count
     input  logic lock_i,
@@ -242,6 +243,7 @@ module vp_sync_state
 
   logic                rx_want;
   logic                queue_flush;
+  logic                queue_move;
   logic                span_ack;
   logic                lock_clear;
   logic                phase_step;
@@ -316,6 +318,7 @@ module vp_sync_state
     events_d = '0;
 
     queue_flush = 1'b0;
+    queue_move = 1'b0;
     span_ack = 1'b0;
     enter_los = 1'b0;
     no_update = 1'b0;
@@ -368,11 +371,14 @@ module vp_sync_state
         end
       end
 
-      // Step taken: A becomes c_f, and windows restart from the next record. A
-      // re-step of the servo had its sequence load and report at the decision.
+      // Step taken: A becomes c_f. A step from a window keeps the queued
+      // boundaries, which move with the carrier, and a phase step from step
+      // mode starts the queue again from the records that follow it. A re-step
+      // of the servo had its sequence load and report at the decision.
       JOB_STEPPED: begin
         arrival_d = stime_t'(step_arrival);
-        queue_flush = 1'b1;
+        queue_flush = (outcome_q == OUT_STEP);
+        queue_move = (outcome_q != OUT_STEP);
         fresh_d = 1'b1;
         seq_load_d = !step_conv;
         rpt_arm_d = !step_conv;
@@ -676,6 +682,7 @@ module vp_sync_state
   assign span_ready_o = (job_state_q == JOB_IDLE);
   assign span_ack_o = span_ack;
   assign queue_flush_o = queue_flush;
+  assign queue_move_o = queue_move;
 
   // Lock count and acquisition
   assign loop_result_o = loop_result;

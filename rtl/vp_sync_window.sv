@@ -119,6 +119,7 @@ module vp_sync_window
 
   logic              windows_on;
   logic              queue_flush;
+  logic              queue_move;
   logic              span_open_next;
   logic              span_rej;
   logic              span_done;
@@ -154,6 +155,8 @@ module vp_sync_window
       .active_i    (windows_on),
       .ready_i     (span_ready),
       .flush_i     (queue_flush),
+      .move_i      (queue_move),
+      .step_val_i  (servo_res_i.step_val),
       .fresh_i     (fresh),
       .step_seq_i  (seq_val_o),
       .load_i      (seq_load_o),
@@ -302,6 +305,7 @@ module vp_sync_window
       .span_ready_o     (span_ready),
       .span_ack_o       (span_ack),
       .queue_flush_o    (queue_flush),
+      .queue_move_o     (queue_move),
       .lock_i           (lock_reached),
       .lock_busy_i      (lock_busy),
       .loop_result_o    (loop_result),
