@@ -783,9 +783,15 @@ step, which is the old A minus the step. A phase step taken from step mode is
 decided in cycle R + 2 of the report R (section 6.1). A read of PHASE_ERR
 returns its e_full from cycle R + 9 on, and a read of ARRIVAL the new A from
 cycle R + 11 on. Windows are started after the step, from times that include
-it. A boundary that passed between the report and
-the step gets its window with its moved time, so its prediction is unchanged
-in absolute time as well.
+it. Every local frame boundary after the stepping frame's boundary (the
+boundary of its window, or for a phase step from step mode the boundary that
+the step is referred to) gets one window, and no boundary at or before it gets
+one. After a re-step, a frequency step or an acquire update that the servo
+turns into a step, a boundary whose window had not started at the step
+keeps it with its time moved by the step, so its prediction is unchanged in
+absolute time, and the first such window is started in cycle S + 3. A boundary
+that passed between the report and the step gets its window with its moved
+time as well.
 
 STATUS.SEQ and PERIOD_IDX show a period passed in the catch-up from 5 cycles
 before its record, which can be before the cycle that holds its valley. After
