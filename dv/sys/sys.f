@@ -25,6 +25,7 @@ tests_regs.cpp
 tests_period.cpp
 tests_cal_timing.cpp
 tests_corners.cpp
+tests_step_window.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp

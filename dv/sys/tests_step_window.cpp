@@ -1,0 +1,636 @@
+// =============================================================================
+// tests_step_window.cpp : windows of boundaries passed before a step
+// =============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "testbench.h"
+
+namespace vp {
+
+namespace {
+
+constexpr int64_t kSyncReport = int64_t{kSyncBits} * kBitCycles;  // R = n + 12·B (section 4.3)
+constexpr double kLatencyCycles = 3451;  // leading edge after the master's boundary, module 4 of four at M = 8
+constexpr int64_t kFirstLead = 6664;     // cycle of the first frame's leading edge
+constexpr double kEdgeFraction = 0.36;   // into its cycle, so that the leading edge and the last mid-bit
+                                         // transition of the first 16 frames lie 55 ps or more from a clock edge
+constexpr unsigned kFrameM = 8;
+
+enum StepKind : int { kNone = 0, kPhase, kFrequency, kReStep };
+
+const char* kind_name(int kind) {
+  switch (kind) {
+    case kPhase: return "phase step";
+    case kFrequency: return "frequency step";
+    case kReStep: return "re-step";
+    default: return "no step";
+  }
+}
+
+// Master at 0 ppm, the module's own crystal at 60 ppm, no jitter, and a link
+// delay that the correction field carries, so every frame is reported about
+// 550 cycles after the next local boundary
+Scenario late_scenario() {
+  Scenario s;
+  s.master_ppm = 0;
+  s.dut_ppm = 60;
+  s.m = kFrameM;
+  s.jitter_ps = 0;
+  s.sawtooth0 = false;
+  s.delay_ns = kLatencyCycles * kNominalCycleFs / 1e6;
+  return s;
+}
+
+// Master carrier moved so that the leading edge of frame 0 lies in cycle kFirstLead
+bool place_first_frame(Bench& b) {
+  Dut& d = *b.dut;
+  if (d.coarse() > kFirstLead - 1500) {
+    report.fail("bring-up ran to cycle %lld, past the place of the first frame", static_cast<long long>(d.coarse()));
+    return false;
+  }
+  const double want = static_cast<double>(d.edge_fs(d.origin() + kFirstLead)) + kEdgeFraction * d.cycle_fs();
+  b.master->phase_fs += want - (b.master->frame_zero_fs(0) + b.link->delay_fs);
+  return true;
+}
+
+// Cycle that holds a time
+int64_t cycle_at(const Dut& d, double t_fs) {
+  const double from = static_cast<double>(d.edge_fs(d.origin()));
+  int64_t c = static_cast<int64_t>(std::floor((t_fs - from) / d.cycle_fs()));
+  while (static_cast<double>(d.edge_fs(d.origin() + c + 1)) <= t_fs) ++c;
+  while (static_cast<double>(d.edge_fs(d.origin() + c)) > t_fs) --c;
+  return c;
+}
+
+// Leading-edge timestamp of master frame j, once the module has taken it, and
+// its report cycle m(B - 1) + 6 from the last mid-bit transition (section 4.3)
+bool stamp_of(Env& env, Bench& b, unsigned j, int64_t& ts_fine, int64_t* report_cycle = nullptr) {
+  auto find = [&]() -> const LinkFrame* {
+    for (const LinkFrame& lf : b.link->line.frames) {
+      if (lf.index == j) return &lf;
+    }
+    return nullptr;
+  };
+  const int64_t limit = static_cast<int64_t>((j + 3) * kFrameM * b.period_fs());
+  env.run_until([&] { return find() && find()->stamped; }, limit);
+  const LinkFrame* lf = find();
+  if (!lf || !lf->stamped) {
+    report.fail("frame %u was not timestamped by the module", j);
+    return false;
+  }
+  ts_fine = lf->ts_fine;
+  if (!report_cycle) return true;
+  const Dut& d = *b.dut;
+  const double last = static_cast<double>(lf->lead_fs) + (2.0 * (kSyncBits - 1) + 1) * kChipCycles * b.master->cycle_fs();
+  const int64_t m = cycle_at(d, last);
+  const double near = std::min(last - static_cast<double>(d.edge_fs(d.origin() + m)),
+                               static_cast<double>(d.edge_fs(d.origin() + m + 1)) - last);
+  if (near <= d.aperture_fs) {
+    report.fail("frame %u: its last mid-bit transition lies %.0f fs from a clock edge, inside the aperture", j, near);
+    return false;
+  }
+  *report_cycle = m + 6;
+  return true;
+}
+
+// c_f of a frame's correction at a frequency estimate y (section 6.1, steps 1 and 2)
+int64_t c_f_of(uint32_t corr, int32_t y, unsigned fw) { return phase_error(0, corr, y, 0, fw).c_f; }
+
+// Steps the model has taken, by the sequence of their frame
+std::map<unsigned, int> model_steps(const BlockModel& m) {
+  std::map<unsigned, int> out;
+  for (const std::string& n : m.notes()) {
+    long long c = 0;
+    int e = 0;
+    unsigned seq = 0;
+    if (std::sscanf(n.c_str(), "step at cycle %lld: e_full %d, seq %u", &c, &e, &seq) == 3) {
+      out[seq] = kPhase;
+    } else if (std::sscanf(n.c_str(), "frequency step at cycle %lld: e_full %d, seq %u", &c, &e, &seq) == 3) {
+      out[seq] = kFrequency;
+    } else if (std::sscanf(n.c_str(), "re-step at cycle %lld: e_full %d, seq %u", &c, &e, &seq) == 3) {
+      out[seq] = kReStep;
+    }
+  }
+  return out;
+}
+
+const WindowRecord* window_of(const BlockModel& m, unsigned seq) {
+  for (auto it = m.windows().rbegin(); it != m.windows().rend(); ++it) {
+    if (it->seq == seq) return &*it;
+  }
+  return nullptr;
+}
+
+// One planned read against a value computed by the test
+bool expect_read(const char* who, const TimedAccess* a, const char* name, int64_t from, const char* from_name,
+                 uint32_t want, uint32_t mask = 0xFFFFFFFF) {
+  const long long rel = static_cast<long long>(a->cycle - from);
+  if (!a->on_time()) {
+    report.fail("%s: read of %s planned for cycle %s + %lld went in cycle %s + %lld", who, name, from_name, rel,
+                from_name, static_cast<long long>(a->op ? a->op->cycle - from : -1));
+    return false;
+  }
+  if ((a->op->rdata ^ want) & mask) {
+    report.fail("%s: %s reads 0x%08x (%d) in cycle %s + %lld, expected 0x%08x (%d)", who, name, a->op->rdata,
+                static_cast<int32_t>(a->op->rdata), from_name, rel, want & mask, static_cast<int32_t>(want & mask));
+    return false;
+  }
+  return true;
+}
+
+// =============================================================================
+// Frame after the frequency step at the latency of module 4
+// =============================================================================
+
+// Every frame is reported after the next local boundary, so the boundary of
+// frame 3 passes while the window unit still decides frame 2, which takes the
+// frequency step. Its window must still run, with its moved time, so frame 3
+// is accepted and takes the re-step of section 5.3 of the specification:
+// PHASE_ERR reads its e_full from S = R + 11 and ARRIVAL the new A from S + 2
+// (sections 6.3 and 7.2). Frame 4 is then an ordinary acquire update, which
+// loads the capture registers at the end of D + 19 (section 13.4), and frame 7
+// completes the lock, read in STATUS from D + 23 (section 5.1). Two accesses
+// are at least two cycles apart, so two identical modules on masters of
+// their own run the case, one read in the last cycle of each old value and
+// the other in the first cycle of the new one.
+struct KeptCopy {
+  Bench b;
+  std::unique_ptr<AccessPlan> plan;
+  int64_t ts[8] = {};
+  int64_t r[8] = {};
+  std::vector<const TimedAccess*> reads;
+  std::vector<uint32_t> want, mask;
+  std::vector<int64_t> from;
+  std::vector<const char*> names, from_names;
+  explicit KeptCopy(Env& env) : b(env, late_scenario()) {}
+
+  unsigned seq(unsigned j) const { return (b.master->seq0 + j) & 0xFFu; }
+  void at(int64_t base, const char* base_name, int64_t rel, uint32_t addr, const char* name, uint32_t value,
+          uint32_t bits = 0xFFFFFFFF) {
+    reads.push_back(&plan->at(base + rel, false, addr));
+    want.push_back(value);
+    mask.push_back(bits);
+    from.push_back(base);
+    names.push_back(name);
+    from_names.push_back(base_name);
+  }
+};
+
+void step_kept_window(Env& env) {
+  std::vector<std::unique_ptr<KeptCopy>> copies;
+  for (int i = 0; i < 2; ++i) {
+    copies.push_back(std::make_unique<KeptCopy>(env));
+    copies.back()->b.create();
+  }
+  for (auto& c : copies) c->b.start();
+  for (auto& c : copies) {
+    if (!place_first_frame(c->b)) return;
+    c->plan = std::make_unique<AccessPlan>(*c->b.dut);
+  }
+  for (auto& c : copies) c->b.enable(false);
+  const unsigned fw = copies[0]->b.dut->fine_w;
+  const uint32_t corr = copies[0]->b.link->hop_correction();
+  const int64_t p_nom = int64_t{480} << fw;
+  const double frame_fs = kFrameM * copies[0]->b.period_fs();
+  auto plans_done = [&]() {
+    return env.run_until(
+        [&] {
+          for (auto& c : copies) {
+            if (!c->plan->done()) return false;
+          }
+          return true;
+        },
+        static_cast<int64_t>(2 * frame_fs));
+  };
+  auto stamps = [&](unsigned from_frame, unsigned to_frame) {
+    for (unsigned j = from_frame; j <= to_frame; ++j) {
+      for (auto& c : copies) {
+        if (!stamp_of(env, c->b, j, c->ts[j], &c->r[j])) return false;
+      }
+    }
+    return true;
+  };
+
+  // Frames 0 to 2: phase step, A, frequency step. Frame 3 is on its way.
+  if (!stamps(0, 3)) return;
+  int32_t e2[2] = {}, e3[2] = {};
+  int64_t cf2[2] = {}, cf3[2] = {};
+  for (size_t i = 0; i < copies.size(); ++i) {
+    KeptCopy& c = *copies[i];
+    const BlockModel& m = *c.b.dut->model;
+    const std::map<unsigned, int> steps = model_steps(m);
+    const WindowRecord* w1 = window_of(m, c.seq(1));
+    const bool model_path = steps.count(c.seq(0)) && steps.at(c.seq(0)) == kPhase && steps.count(c.seq(2)) &&
+                            steps.at(c.seq(2)) == kFrequency && w1 && w1->outcome == 0;
+    CHECK(model_path, "module %zu: the model did not take the phase step on frame 0, A on frame 1 and the "
+          "frequency step on frame 2", i);
+    if (!model_path) return;
+
+    // Old and new values from the timestamps. I is 0 until the frequency step,
+    // every period before it is P_NOM, and e_last is 0 after the phase step.
+    cf2[i] = c_f_of(corr, 0, fw);
+    cf3[i] = c_f_of(corr, m.freq_est(), fw);
+    e2[i] = static_cast<int32_t>(static_cast<uint32_t>(c.ts[2] - c.ts[0] - 2 * int64_t{kFrameM} * p_nom));
+    e3[i] = static_cast<int32_t>(
+        static_cast<uint32_t>((c.ts[3] - cf3[i]) - (c.ts[2] - cf2[i]) - int64_t{kFrameM} * p_nom));
+    uint32_t model_err = 0, model_arr = 0, mask = 0;
+    m.expected_read(reg::kPhaseErr, model_err, mask);
+    m.expected_read(reg::kArrival, model_arr, mask);
+    CHECK(static_cast<int32_t>(model_err) == e2[i],
+          "module %zu: model PHASE_ERR %d after the frequency step, the timestamps give %d", i,
+          static_cast<int32_t>(model_err), e2[i]);
+    CHECK(static_cast<int32_t>(model_arr) == cf2[i],
+          "module %zu: model ARRIVAL %d after the frequency step, c_f + e_last gives %lld", i,
+          static_cast<int32_t>(model_arr), static_cast<long long>(cf2[i]));
+    CHECK(e3[i] != e2[i] && cf3[i] != cf2[i],
+          "module %zu: the case needs a re-step whose e_full and A differ from the frequency step's", i);
+  }
+  report.figure("kept_report_frame3", static_cast<double>(copies[0]->r[3]), "cycle R");
+  report.figure("kept_boundary_before_report",
+                static_cast<double>(copies[0]->r[2]) -
+                    (static_cast<double>(copies[0]->ts[3] >> fw) - kLatencyCycles),
+                "cycles from the boundary of frame 3 to the report of frame 2, about");
+  report.figure("kept_e_full_frequency_step", e2[0], "fine steps");
+  report.figure("kept_e_full_re_step", e3[0], "fine steps");
+
+  // Around S = R + 11 of frame 3
+  for (size_t i = 0; i < copies.size(); ++i) {
+    KeptCopy& c = *copies[i];
+    const int64_t r = c.r[3];
+    if (i == 0) {
+      c.at(r, "R", kReStepAt - 1, reg::kPhaseErr, "PHASE_ERR", static_cast<uint32_t>(e2[i]));
+      c.at(r, "R", kReStepAt + 1, reg::kArrival, "ARRIVAL", static_cast<uint32_t>(cf2[i]));
+      c.at(r, "R", kReStepAt + 40, reg::kPhaseErr, "PHASE_ERR", static_cast<uint32_t>(e3[i]));
+    } else {
+      c.at(r, "R", kReStepAt, reg::kPhaseErr, "PHASE_ERR", static_cast<uint32_t>(e3[i]));
+      c.at(r, "R", kReStepAt + 2, reg::kArrival, "ARRIVAL", static_cast<uint32_t>(cf3[i]));
+      c.at(r, "R", kReStepAt + 40, reg::kArrival, "ARRIVAL", static_cast<uint32_t>(cf3[i]));
+    }
+  }
+  plans_done();
+  for (size_t i = 0; i < copies.size(); ++i) {
+    KeptCopy& c = *copies[i];
+    const BlockModel& m = *c.b.dut->model;
+    const WindowRecord* w3 = window_of(m, c.seq(3));
+    const std::map<unsigned, int> steps = model_steps(m);
+    CHECK(w3 && w3->outcome == 0 && steps.count(c.seq(3)) && steps.at(c.seq(3)) == kReStep,
+          "module %zu: the model did not accept frame 3 in its window with a re-step", i);
+    uint32_t model_err = 0, model_arr = 0, mask = 0;
+    m.expected_read(reg::kPhaseErr, model_err, mask);
+    m.expected_read(reg::kArrival, model_arr, mask);
+    CHECK(static_cast<int32_t>(model_err) == e3[i],
+          "module %zu: model PHASE_ERR %d after the re-step, the timestamps give %d", i,
+          static_cast<int32_t>(model_err), e3[i]);
+    CHECK(static_cast<int32_t>(model_arr) == cf3[i],
+          "module %zu: model ARRIVAL %d after the re-step, c_f + e_last gives %lld", i,
+          static_cast<int32_t>(model_arr), static_cast<long long>(cf3[i]));
+    env.write(*c.b.dut, reg::kEvent, 0x3FFFF);
+  }
+
+  // Frame 4: an acquire update that loads the capture registers at the end of D + 19
+  if (!stamps(4, 4)) return;
+  const uint32_t cap_bit = 1u << kEvCap;
+  for (size_t i = 0; i < copies.size(); ++i) {
+    KeptCopy& c = *copies[i];
+    const int64_t d4 = c.r[4] + kDecideAfterReport;
+    if (i == 0) {
+      c.at(d4, "D", kWordAcquire + 1, reg::kEvent, "EVENT.CAP", 0, cap_bit);
+      c.at(d4, "D", kWordAcquire + 5, reg::kCapSeq, "CAP_SEQ", c.seq(4) | 0x100u);
+      c.at(d4, "D", kWordAcquire + 7, reg::kCapTs, "CAP_TS", static_cast<uint32_t>(c.ts[4]));
+    } else {
+      c.at(d4, "D", kWordAcquire + 2, reg::kEvent, "EVENT.CAP", cap_bit, cap_bit);
+    }
+  }
+  plans_done();
+  for (size_t i = 0; i < copies.size(); ++i) {
+    KeptCopy& c = *copies[i];
+    const BlockModel& m = *c.b.dut->model;
+    const bool model_update = !m.updates().empty() && m.updates().front().seq == c.seq(4) &&
+                              !model_steps(m).count(c.seq(4));
+    CHECK(model_update, "module %zu: the model did not take frame 4 as its first loop update", i);
+    if (!model_update) continue;
+    const uint32_t cap_err = env.read(*c.b.dut, reg::kCapErr);
+    CHECK(cap_err == static_cast<uint32_t>(m.updates().front().e_full),
+          "module %zu: CAP_ERR reads %d after frame 4, the model's e_full is %d", i, static_cast<int32_t>(cap_err),
+          m.updates().front().e_full);
+  }
+
+  // Frames 4 to 7 count toward LOCK_COUNT = 4, and frame 7 completes the lock
+  if (!stamps(5, 7)) return;
+  for (size_t i = 0; i < copies.size(); ++i) {
+    KeptCopy& c = *copies[i];
+    const int64_t d7 = c.r[7] + kDecideAfterReport;
+    if (i == 0) {
+      c.at(d7, "D", kLockShown - 1, reg::kStatus, "STATUS.STATE and LOCKED", kAcquire, 0xF);
+    } else {
+      c.at(d7, "D", kLockShown, reg::kStatus, "STATUS.STATE and LOCKED", kTrack | 8u, 0xF);
+    }
+  }
+  plans_done();
+  for (unsigned j : {3u, 4u, 7u}) {
+    char name[48];
+    std::snprintf(name, sizeof(name), "kept_report_k_frame%u", j);
+    report.figure(name, static_cast<double>(copies[0]->r[j] - (copies[0]->ts[j] >> fw) - kSyncReport), "cycles");
+  }
+
+  unsigned good = 0, planned = 0;
+  for (size_t i = 0; i < copies.size(); ++i) {
+    KeptCopy& c = *copies[i];
+    const BlockModel& m = *c.b.dut->model;
+    Dut& d = *c.b.dut;
+    const int64_t r7 = c.r[7];
+    CHECK(m.locked() && m.lock_cycle() >= r7 - 1 && m.lock_cycle() <= r7 + 1,
+          "module %zu: the model locks at cycle %lld, frame 7 is reported in cycle %lld", i,
+          static_cast<long long>(m.lock_cycle()), static_cast<long long>(r7));
+    for (size_t k = 0; k < c.reads.size(); ++k) {
+      ++planned;
+      good += expect_read(d.name.c_str(), c.reads[k], c.names[k], c.from[k], c.from_names[k], c.want[k], c.mask[k]);
+    }
+
+    // No window without its frame, and no frame outside its window
+    const uint32_t ev = env.read(d, reg::kEvent);
+    const uint32_t miss = env.read(d, reg::kMissCnt);
+    const uint32_t rej = env.read(d, reg::kWinRejCnt);
+    const uint32_t jumps = env.read(d, reg::kSeqJumpCnt);
+    CHECK(miss == 0 && !(ev & (1u << kEvMiss)), "module %zu: MISS_CNT %u, EVENT 0x%05x after frame 7", i, miss, ev);
+    CHECK(rej == 0, "module %zu: WINREJ_CNT %u after frame 7", i, rej);
+    CHECK(jumps == 0, "module %zu: SEQJUMP_CNT %u after frame 7", i, jumps);
+    CHECK(m.ambiguities() == 0, "module %zu: the model met %u timing ambiguities", i, m.ambiguities());
+    env.check_registers(d, "after lock");
+  }
+  report.figure("kept_reads_passed", good, "reads");
+  report.figure("kept_reads_planned", planned, "reads");
+}
+
+// =============================================================================
+// No window lost after any kind of step, frame by frame
+// =============================================================================
+
+// Frames are reported after the next local boundary throughout. The link
+// scripts one step of every kind while the module acquires (section 5.3):
+// the correction lacks two hop delays with CORR_VALID clear, gains the first
+// while CORR_VALID stays clear (re-step on the threshold), gains the second
+// with CORR_VALID set (re-step on the change), and from frame 10 on the
+// frames arrive 80 fine steps later (re-step on the threshold). Frames 11 to
+// 14 then count toward LOCK_COUNT = 4. After every window outcome the
+// registers are compared with the model, and the frame after each step must
+// be accepted in the window of its own boundary.
+struct Scripted {
+  int kind;
+  const char* what;
+};
+
+void step_window_every(Env& env) {
+  Scenario s = late_scenario();
+  Bench b(env, s);
+  b.create();
+  b.start();
+  Dut& d = *b.dut;
+  const BlockModel& m = *d.model;
+  const uint32_t full = b.link->hop_correction();
+  const uint32_t hop_a = static_cast<uint32_t>(corr_units(*b.master, 17.6e6));
+  const uint32_t hop_b = static_cast<uint32_t>(corr_units(*b.master, 23.9e6));
+  const double late_fs = 80 * d.fine_fs();
+  b.hook([&](unsigned j, FramePlan& p) {
+    p.frame.corr_valid = j >= 7;
+    p.frame.corr = j < 5 ? full - hop_a - hop_b : j < 7 ? full - hop_b : full;
+    if (j >= 10) p.offset_fs = late_fs;
+  });
+  if (!place_first_frame(b)) return;
+  b.enable(false);
+  auto seq = [&](unsigned j) { return (b.master->seq0 + j) & 0xFFu; };
+
+  // Outcome of each frame by the rules of section 5.3
+  const std::map<unsigned, Scripted> script = {
+      {0, {kPhase, "phase step"}},
+      {2, {kFrequency, "frequency step"}},
+      {3, {kReStep, "re-step after the frequency step"}},
+      {5, {kReStep, "re-step on the threshold, CORR_VALID clear"}},
+      {7, {kReStep, "re-step on the change of CORR_VALID"}},
+      {10, {kReStep, "re-step on the threshold"}}};
+  const unsigned lock_frame = 14;
+  const unsigned frames = 24;
+
+  if (!env.run_until([&] { return m.stepped(); }, static_cast<int64_t>(3 * kFrameM * b.period_fs()))) {
+    report.fail("no phase step in the model");
+    return;
+  }
+  unsigned seq_bad = 0, miss_bad = 0, rej_bad = 0;
+  double lock_dut = -1;
+  const int64_t start_fs = env.now_fs();
+  uint32_t events = 0;
+  b.run_frames(frames - 1, true, [&](unsigned f) {
+    const unsigned j = f + 1;
+    events |= b.last_events;
+
+    // Sequence against the master in the middle of the master's frame
+    const double frame_fs = kFrameM * b.period_fs();
+    const double mid = b.master->frame_zero_fs(static_cast<int64_t>(
+                           (static_cast<double>(env.now_fs()) - b.master->frame_zero_fs(0)) / frame_fs)) +
+                       0.5 * frame_fs;
+    env.run_until([&] { return static_cast<double>(env.now_fs()) >= mid; }, static_cast<int64_t>(frame_fs));
+    const uint32_t st = b.status();
+    const unsigned want_seq = master_seq_at(*b.master, *b.link, static_cast<double>(env.now_fs()));
+    if (((st >> 16) & 0xFF) != want_seq) {
+      ++seq_bad;
+      report.fail("after frame %u: STATUS.SEQ %u, master sequence %u", j, (st >> 16) & 0xFF, want_seq);
+    }
+    const uint32_t miss = env.read(d, reg::kMissCnt);
+    const uint32_t rej = env.read(d, reg::kWinRejCnt);
+    if (miss) {
+      ++miss_bad;
+      report.fail("after frame %u: MISS_CNT %u", j, miss);
+    }
+    if (rej) {
+      ++rej_bad;
+      report.fail("after frame %u: WINREJ_CNT %u", j, rej);
+    }
+    if (lock_dut < 0 && (st & 8)) lock_dut = static_cast<double>(env.now_fs() - start_fs) / b.period_fs();
+  });
+
+  if (std::getenv("VP_TRACE")) {
+    for (const std::string& n : m.notes()) std::printf("  model note: %s\n", n.c_str());
+  }
+
+  // Steps of the model against the script, and the window after each
+  const std::map<unsigned, int> steps = model_steps(m);
+  unsigned script_bad = 0, kept = 0;
+  for (unsigned j = 0; j <= lock_frame; ++j) {
+    const auto it = script.find(j);
+    const int want = it == script.end() ? kNone : it->second.kind;
+    const int got = steps.count(seq(j)) ? steps.at(seq(j)) : kNone;
+    if (want != got) {
+      ++script_bad;
+      report.fail("frame %u: the model takes a %s, the script gives a %s", j, kind_name(got), kind_name(want));
+    }
+    if (want == kNone) continue;
+    const WindowRecord* next = window_of(m, seq(j + 1));
+    const bool ok = next && next->outcome != 2;
+    kept += ok;
+    CHECK(ok, "frame %u after the %s of frame %u: no accepted window in the model", j + 1, it->second.what, j);
+  }
+  for (unsigned j = 1; j < frames; ++j) {
+    const WindowRecord* w = window_of(m, seq(j));
+    CHECK(w && w->outcome != 2, "the model has no accepted window for frame %u", j);
+  }
+  const WindowRecord* lock_window = nullptr;
+  for (const WindowRecord& w : m.windows()) {
+    if (w.state_after == kTrack) {
+      lock_window = &w;
+      break;
+    }
+  }
+  CHECK(lock_window && lock_window->seq == seq(lock_frame), "the model locks on sequence %u, frame %u has %u",
+        lock_window ? lock_window->seq : 0u, lock_frame, seq(lock_frame));
+  report.figure("every_steps_followed_by_a_window", kept, "of 6");
+  const int64_t lock_cycle = m.lock_cycle();
+  const double lock_model =
+      lock_cycle < 0 ? -1 : (static_cast<double>(d.edge_fs(d.origin() + lock_cycle)) - start_fs) / b.period_fs();
+  report.figure("every_lock_dut", lock_dut, "periods from the phase step, polled once a frame");
+  report.figure("every_lock_model", lock_model, "periods from the phase step");
+  report.figure("every_seq_samples_bad", seq_bad, "");
+  CHECK(script_bad == 0, "%u frames differ from the script in the model (testbench or model fault)", script_bad);
+  CHECK(miss_bad == 0 && rej_bad == 0, "MISS_CNT or WINREJ_CNT counted after %u frames", miss_bad + rej_bad);
+  CHECK(!(events & (1u << kEvMiss)) && !(events & (1u << kEvWinRej)), "MISS or WIN_REJ raised (events 0x%05x)",
+        events);
+  CHECK(m.locked() && lock_dut > 0 && lock_dut >= lock_model && lock_dut - lock_model <= kFrameM,
+        "LOCKED seen %.1f periods after the phase step, the model locks at %.1f", lock_dut, lock_model);
+  CHECK(m.ambiguities() == 0, "the model met %u timing ambiguities", m.ambiguities());
+}
+
+// =============================================================================
+// No window lost after a step at the end of a four-module chain
+// =============================================================================
+
+// The chain of the cold-start test at M = 8, with a carrier of 400 cycles
+// (1.2 MHz), so that module 4 gets its frames more than one period after the
+// next local boundary. Its steps come as the hops above calibrate.
+// Every module is compared with its model after each window outcome, the
+// frame after every step of module 4 must be accepted in its own window, and
+// STATUS.SEQ of every module that has stepped must follow the master.
+void step_window_chain(Env& env) {
+  constexpr unsigned kMods = 4;
+  Scenario s0;
+  s0.m = kFrameM;
+  s0.period_cycles = 400;
+  s0.master_ppm = -100;
+  s0.jitter_ps = 200;
+  ChainBench chain(env);
+  chain.build(s0, {100, -100, 100, -100}, {23.9, 41.3, 17.6}, {3.1, 1.3, 0.7, 2.2});
+
+  // One whole local frame at the new P_NOM before the enable (section 5.2)
+  chain.start([&](unsigned i, Bench& b) {
+    program_period(env, *b.dut, s0.period_cycles);
+    if (i + 1 == kMods) {
+      env.write(*b.dut, reg::kHopDefault, 1);
+      env.run_cycles(*b.dut, static_cast<int64_t>(2 * kFrameM * s0.period_cycles));
+    }
+  });
+  const Master& master = chain.master();
+  const double period = master.period_fs();
+  const double frame_fs = kFrameM * period;
+  const int64_t start = env.now_fs();
+  std::vector<Dut*> all;
+  for (unsigned i = 0; i < kMods; ++i) all.push_back(&chain.dut(i));
+  WindowChecker checker(env, all, static_cast<int64_t>(3.5 * s0.period_cycles));
+
+  // Frame by frame in the middle of each master frame, until 16 frames after the last lock
+  double lock_fs[kMods] = {-1, -1, -1, -1};
+  unsigned seq_checked = 0, seq_bad = 0;
+  double last_lock = -1;
+  const int64_t limit = start + static_cast<int64_t>(400 * period);
+  while (env.now_fs() < limit && (last_lock < 0 || static_cast<double>(env.now_fs()) < last_lock + 16 * frame_fs)) {
+    const double now = static_cast<double>(env.now_fs());
+    const double k = std::floor((now - master.frame_zero_fs(0)) / frame_fs);
+    const double mid = master.frame_zero_fs(static_cast<int64_t>(k) + 1) + 0.5 * frame_fs;
+    checker.run_until([&] { return static_cast<double>(env.now_fs()) >= mid; }, static_cast<int64_t>(2 * frame_fs));
+    const unsigned want = master_seq_at(master, *chain[0].link, static_cast<double>(env.now_fs()));
+    unsigned locked = 0;
+    for (unsigned i = 0; i < kMods; ++i) {
+      const uint32_t st = chain[i].status();
+      if (lock_fs[i] < 0 && (st & 8)) lock_fs[i] = static_cast<double>(env.now_fs());
+      locked += lock_fs[i] >= 0;
+      const BlockModel& m = *chain.dut(i).model;
+      if (!m.stepped() || m.windows().empty()) continue;
+      ++seq_checked;
+      if (((st >> 16) & 0xFF) != want) {
+        ++seq_bad;
+        report.fail("module %u: STATUS.SEQ %u in the middle of master frame %.0f, master sequence %u", i + 1,
+                    (st >> 16) & 0xFF, k + 1, want);
+      }
+    }
+    if (locked == kMods && last_lock < 0) last_lock = static_cast<double>(env.now_fs());
+  }
+
+  // Steps of every module and the window after each
+  unsigned kept = 0, lost = 0;
+  unsigned kinds[4] = {0, 0, 0, 0};
+  for (unsigned i = 0; i < kMods; ++i) {
+    const Dut& d = chain.dut(i);
+    const BlockModel& m = *d.model;
+    for (const auto& st : model_steps(m)) {
+      if (i + 1 == kMods) ++kinds[st.second];
+      const WindowRecord* next = window_of(m, (st.first + 1) & 0xFF);
+      if (next && next->outcome != 2) {
+        ++kept;
+      } else {
+        ++lost;
+        report.fail("module %u: no accepted window for sequence %u after the %s of sequence %u", i + 1,
+                    (st.first + 1) & 0xFF, kind_name(st.second), st.first);
+      }
+    }
+    const int64_t model_cycle = m.lock_cycle();
+    const double model_fs = model_cycle < 0 ? -1 : static_cast<double>(d.edge_fs(d.origin() + model_cycle));
+    char name[64];
+    std::snprintf(name, sizeof(name), "chain_step_lock_periods_m%u", i + 1);
+    report.figure(name, lock_fs[i] < 0 ? -1 : (lock_fs[i] - static_cast<double>(start)) / period, "periods");
+    CHECK(lock_fs[i] >= 0 && model_fs >= 0 && std::fabs(lock_fs[i] - model_fs) <= 1.5 * frame_fs,
+          "module %u: LOCKED seen %.1f periods from enable, the model locks at %.1f", i + 1,
+          lock_fs[i] < 0 ? -1.0 : (lock_fs[i] - static_cast<double>(start)) / period,
+          model_fs < 0 ? -1.0 : (model_fs - static_cast<double>(start)) / period);
+    CHECK(m.ambiguities() == 0, "module %u: the model met %u timing ambiguities", i + 1, m.ambiguities());
+  }
+
+  // Module 4 gets its frames after the next local boundary
+  const BlockModel& last = *chain.dut(kMods - 1).model;
+  const int64_t fw = last.fine_w();
+  double after = 0;
+  unsigned counted = 0;
+  for (const WindowRecord& w : last.windows()) {
+    after += static_cast<double>(((w.pred - w.zf) >> fw) + kSyncReport) - kFrameM * s0.period_cycles;
+    ++counted;
+  }
+  after = counted ? after / counted : 0;
+  report.figure("chain_step_m4_report_after_boundary", after, "cycles from the next boundary, mean");
+  report.figure("chain_step_m4_frequency_steps", kinds[kFrequency], "");
+  report.figure("chain_step_m4_re_steps", kinds[kReStep], "");
+  report.figure("chain_step_windows_after_steps", kept, "");
+  report.figure("chain_step_register_checks", checker.checks, "");
+  report.figure("chain_step_seq_samples", seq_checked, "");
+  CHECK(after > 0, "module 4 gets its frames %.0f cycles before the next boundary, the test needs them after", -after);
+  CHECK(kinds[kFrequency] >= 1 && kinds[kReStep] >= 1, "module 4 took %u frequency steps and %u re-steps",
+        kinds[kFrequency], kinds[kReStep]);
+  CHECK(lost == 0, "%u windows lost after a step", lost);
+  CHECK(checker.mismatches == 0, "%u register comparisons differ from the model", checker.mismatches);
+  CHECK(seq_bad == 0 && seq_checked > 0, "%u of %u sequence samples differ from the master", seq_bad, seq_checked);
+  for (unsigned i = 0; i < kMods; ++i) {
+    const uint32_t miss = env.read(chain.dut(i), reg::kMissCnt);
+    const uint32_t rej = env.read(chain.dut(i), reg::kWinRejCnt);
+    report.info("module %u: MISS_CNT %u, WINREJ_CNT %u", i + 1, miss, rej);
+  }
+}
+
+Register r1("step_kept_window", step_kept_window);
+Register r2("step_window_every", step_window_every);
+Register r3("step_window_chain", step_window_chain);
+
+}  // namespace
+
+}  // namespace vp
