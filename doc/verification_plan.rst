@@ -315,6 +315,24 @@ chain of modules. They are listed below with the targets they measure.
                           past: the dropped periods produce no edges, every step falls
                           while the gates are forced off, and the edges after the new
                           lock match the model
+   step_kept_window       M = 8 at 1 MHz, the master at 0 ppm, no jitter, every frame
+                          reported 550 cycles after the next boundary: the frame after
+                          the frequency step takes the re-step, PHASE_ERR reads its
+                          e_full from S = R + 11 and ARRIVAL its A from S + 2, the next
+                          frame loads the capture registers at the end of D + 19, and
+                          the lock reads from D + 23 of frame 7, each value computed
+                          from the timestamps and checked against the model
+   step_window_every      the same module through a phase step, a frequency step and
+                          re-steps after it, on a threshold with CORR_VALID clear, on a
+                          change of CORR_VALID and on a threshold with it set: the frame
+                          after each step accepted in its window, no MISS_CNT or
+                          WINREJ_CNT count, STATUS.SEQ against the master, the registers
+                          against the model after every window, lock at frame 14
+   step_window_chain      four modules at M = 8 and 1.2 MHz, module 4 getting its frames
+                          650 cycles after the next boundary: the window after every
+                          step of every module, each module against its model after
+                          every window, STATUS.SEQ against the master and the lock of
+                          each module against its model
    window_rej_edge        ACQUIRE after the frequency step at 2 MHz, M = 9, and one extra
                           CRC-valid SYNC frame far from every prediction, reported 3, 2,
                           1, 0 and -1 cycles before the next window opens: no WIN_REJ and
