@@ -563,6 +563,33 @@ test that fails on the RTL before the fix.
        ±50 ps at both corners, and section 12.4 lists it with the share of
        the line drivers and TDC paths
      - ``make pnr`` (launch skew rows)
+   * - F11
+     - One module, M = 8, 1 MHz, frames reported about 3,450 cycles after the
+       master's boundary, so after the next local boundary. The frequency
+       step flushed the boundary queue, the queued window of the next frame
+       never started, and that frame was lost. The same happened after every
+       re-step, so each correction came a frame late.
+     - serious
+     - a step decided from a window keeps the queued windows with their
+       times moved by the step, and every boundary after the stepping
+       frame's gets exactly one window (section 6.3)
+     - sys/step_kept_window, sys/step_window_every, sys/step_window_chain
+   * - F12
+     - The lock gains of F9 raised two misses of the chain targets: module 4
+       of the four-module chain at M = 8 (seed 6) from 1,075 to 1,205 ps
+       peak, and the worst valley of the eight-module chain from 1,188 to
+       1,376 ps. The frequency error left at lock comes from timestamp noise
+       that grows along the chain and enters I through the two-frame
+       frequency step and through each re-step, while the few acquire
+       updates before lock average little of it.
+     - serious
+     - not fixed. Changes of the acquisition rules tried on the reference
+       model fed by the RTL chain (no re-step after the frequency step, and a
+       least-squares update over the first three timestamps) made other
+       seeds worse or moved the lock past 200 periods. A frequency fit over
+       every frame since the phase step is needed, which is a new
+       acquisition
+     - sys/chain_8, sys/chain_4_m8 (listed as known issues)
 
 9 Planner change review
 =======================
