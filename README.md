@@ -100,6 +100,7 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Carrier-zero error of module 4, M = 8, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 153 / 103 / 104 ps RMS, 813 / 227 / 359 ps peak | sys/chain_4_m8 |
 | Carrier-zero error, first 4,000 periods after lock, one module, seeds 1 to 5 | 250 ps RMS, 1 ns peak | 55 to 91 ps RMS, 244 to 506 ps peak | sys/track_from_lock |
 | Eight modules, 32 phases | every module locked, carriers at g·T/32, 1 ns peak | locked by 180 periods, sequences agree, valleys in order, 1,068 to 1,376 ps worst valley error at six modules (missed, see known issues) | sys/chain_8 |
+| Frames reported after the next local boundary, four modules at M = 8 and 1.2 MHz (module 4 reports 646 cycles after it) | every boundary after a step gets its window (section 6.3) | 15 of 15 windows after steps accepted, every module's registers equal to the model's after each window, lock after 68 to 116 periods | sys/step_window_chain |
 | Holdover error after 16 missed frames | under 1 ns | 52 ps peak, 25 ps RMS | sys/holdover_16 |
 | Lock, tracking and holdover at 100 kHz, M = 1 / M = 11 | under 200 periods, 250 ps RMS, 1 ns | 9 / 90 periods, 78 / 69 ps RMS, holdover 35 / 67 ps | sys/range_100k_m1, sys/range_100k_m11 |
 | Lock, tracking and holdover at 2 MHz, M = 9 / M = 221 | under 200 periods, 250 ps RMS, 1 ns | 108 / 1,813 periods, 74 / 86 ps RMS, holdover 34 / 56 ps (M = 221 lock missed, see known issues) | sys/range_2m_m9, sys/range_2m_m221 |
@@ -114,12 +115,12 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Module reset alone in a locked chain | under 200 periods | 128 periods | sys/module_reset_alone |
 | Two-module chain at M·T = 2,160 / 2,048 cycles, the least a chain allows | under 200 periods, 250 ps RMS, 1 ns peak, no forwarded frame delayed | 183 / 174 periods, module 2 at 120 / 97 ps RMS, 541 / 566 ps peak, every frame launched 958 to 960 cycles after its leading edge | sys/chain_2m_m9, sys/chain_2_mt2048 |
 | Module below enabled after a failed first run | CORR_VALID clear until a run is done, repeat after 64 frames | clear on all 77 frames before the run, repeat on the 64th frame, done 1,040 periods after the enable | sys/cal_below_late |
-| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +37.8 ps (39,922 cells, 8,988 flops, 6,240 µm²); the launch skew check is left to the layout (see known issues) | make synth |
-| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +24.9 / +40.6 ps, hold +44.5 / +11.2 ps; the setup figures are those of the launch skew check | make pnr |
-| Launch delay of `dn_tx_o` minus that of `up_tx_o`, WC and BC | within ±50 ps (section 12.4) | −5.6 / −1.4 ps (372.8 − 378.4 ps and 195.7 − 197.1 ps, latest rising edges) | make pnr |
-| Router DRC violations, unrouted nets | 0 | 0, 0 (44,024 cells, 6,595 µm² in a 12,447 µm² core) | make pnr |
+| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +50.0 ps (40,197 cells, 9,029 flops, 6,291 µm²); the launch skew check is left to the layout (see known issues) | make synth |
+| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +10.1 / +32.4 ps, hold +46.1 / +9.5 ps; the setup figures are those of the launch skew check | make pnr |
+| Launch delay of `dn_tx_o` minus that of `up_tx_o`, WC and BC | within ±50 ps (section 12.4) | +12.2 / +4.5 ps (382.6 − 370.4 ps and 201.1 − 196.6 ps, latest rising edges) | make pnr |
+| Router DRC violations, unrouted nets | 0 | 0, 0 (44,628 cells, 6,678 µm² in a 12,531 µm² core) | make pnr |
 | Routed netlist against the RTL | equal | proved | make equiv |
-| Synthesized netlist | passes a lock and pulses test, leaves reset known | sys/pulses passes (1,272 edges), every control output known from the second reset cycle | make gate-sim |
+| Synthesized netlist | passes a lock and pulses test, leaves reset known | sys/pulses passes (1,272 edges), every control output known from the second reset cycle on, over 70 cycles | make gate-sim |
 | Line and branch coverage of the RTL | 90 % | 96.3 % lines, 97.8 % branches, 46 of 50 cover points hit and 4 excluded with reasons | make coverage |
 
 The enabled-flop share counts every flop except those named in section 1.3 of
@@ -164,10 +165,10 @@ the absence of data corruption cannot be claimed yet.
   forwarded frame that could carry CORR_VALID with the old hop delay.
 - At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,205 ps
   peak against 1 ns, at 185 ps RMS (1,075 ps with the lock gains of the
-  previous release). At this M module 4 can lock with up to about 0.9 ns of
-  carrier error, which the loop removes over some hundreds of periods
-  (sys/chain_4_m8 seed 1, read with a diagnostic in a copy of the test:
-  −712 ps at lock), so its peak depends on the jitter drawn.
+  previous release). Its frequency step is off by about 53 ppm, a draw of
+  two timestamps two sigma apart, and the acquire updates before lock remove
+  less than half of it, so the module locks about 31 ppm off and its carrier
+  drifts to 1.2 ns before the hand-over takes the error out.
 - Module 4 of the four-module chain at M = 16 meets 250 ps RMS at seed 3 by a
   thin margin (248 ps). Its mean offset is the sum of three calibrated hop
   errors (+28, +45 and +143 ps at that seed), each the mean jitter of the 16
@@ -176,18 +177,30 @@ the absence of data corruption cannot be claimed yet.
 - In the eight-module chain six modules put a valley 1,068 to 1,376 ps from
   g·T/32 right after the last module locks, against 1 ns (four modules at
   1,009 to 1,188 ps with the lock gains of the previous release, which the
-  tracking at M = 221 needed changed). A frequency error is left at lock,
-  which the hand-over removes over many frames. Tried in copies of an
-  earlier RTL: a lower reset LOCK_THRESH changes nothing, and a lock count
-  that restarts on drift together with the full acquire gains in the first
-  hand-over updates meets 1 ns but moves the last lock from 180 to 236
-  periods against 200, so neither was taken. With the earlier gains, at
-  seeds 2 to 12 outside the test list, the valley target was also missed at seeds 2, 5, 7 and 9 (worst
-  1,978 ps, mostly at modules 6 to 8), and the last module locks after up to
-  276 periods. Each module from the second on takes its CORR_VALID re-step
-  about four frames before lock, which copies one frame's timestamp noise
-  into its phase, and the last modules report their frames more than M
-  periods after the boundary, where four acquire updates leave much of it.
+  tracking at M = 221 needed changed). At seeds 2 to 12 outside the test
+  list the valley target is also missed at seeds 2, 5, 7 and 9 (worst 1,978,
+  1,134, 2,109 and 1,246 ps), and the last module locks after 260, 228, 244
+  and 210 periods at seeds 4, 5, 6 and 9 against 200. The cause is a
+  frequency error held at lock (seed 1: 9 to 19 ppm at modules 4 to 8). The
+  timestamp noise of a module is the sum of the edge jitter of every hop
+  above it, so it grows along the chain and is shared by the modules below a
+  hop, which miss together. It enters the integrator through the two-frame
+  frequency step and through each re-step, which sets the phase from one
+  frame's timestamp before the next acquire update integrates it, and the
+  four to six acquire updates before lock remove only part of it. Two
+  changes of the acquisition were tried on the reference model fed by the
+  RTL chain: no re-step after the frequency step, and in addition a
+  least-squares update over the first three timestamps. Both lowered the
+  error at most seeds, but the first made seed 5 (1,942 ps) and the
+  four-module seed 6 worse, because that re-step also takes out the jump of
+  the correction when an upstream module sets its frequency, and the second
+  moved the last lock past 200 periods at seeds 1 and 9. Neither was taken.
+  Earlier tries (a lower LOCK_THRESH, a lock count that restarts on drift)
+  did not meet both targets either. A frequency fit over every frame since
+  the phase step, across the jumps of the correction, would be needed, which
+  is a new acquisition. The repair of the step windows changes none of these
+  figures, because no frame of these tests is reported after the next local
+  boundary.
 - At 2 MHz with M = 221 (the largest M that the reset window allows there) a
   module locks after 1,813 periods against the 1,768 of eight frames. The
   200-period lock target cannot be met at that M by the acquisition
