@@ -110,7 +110,7 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Phase count 3 to 8, and 2 to 16 then 15 during the re-spread | no collision, pulses within one fine step | 29 and 36 periods, 0 fine steps | sys/respread_3_8, sys/respread_2_16_15 |
 | Receiver front end enabled, M = 16, after calibration | under 15 % | 13.7 % at every module of the four-module chain | sys/chain_4_m16, sys/rx_on_time |
 | Down receiver enabled during and after calibration | none stated | about 20 % during the run, 0 % after | sys/chain_4_m16 |
-| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, M = 16 | under 5 % | 2.67 % at NPH = 4, 4.22 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
+| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, M = 16 | under 5 % | 2.66 % at NPH = 4, 4.21 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
 | Fault input to gates off | 6 cycles | 3 cycles | sys/fault |
 | Module reset alone in a locked chain | under 200 periods | 128 periods | sys/module_reset_alone |
 | Two-module chain at M·T = 2,160 / 2,048 cycles, the least a chain allows | under 200 periods, 250 ps RMS, 1 ns peak, no forwarded frame delayed | 183 / 174 periods, module 2 at 120 / 97 ps RMS, 541 / 566 ps peak, every frame launched 958 to 960 cycles after its leading edge | sys/chain_2m_m9, sys/chain_2_mt2048 |
