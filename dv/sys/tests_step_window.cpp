@@ -378,7 +378,8 @@ void step_kept_window(Env& env) {
 // the correction lacks two hop delays with CORR_VALID clear, gains the first
 // while CORR_VALID stays clear (re-step on the threshold), gains the second
 // with CORR_VALID set (re-step on the change), and from frame 10 on the
-// frames arrive 80 fine steps later (re-step on the threshold). Frames 11 to
+// frames arrive 2.5 coarse steps later, above twice the reset LOCK_THRESH of
+// one coarse step (re-step on the threshold). Frames 11 to
 // 14 then count toward LOCK_COUNT = 4. After every window outcome the
 // registers are compared with the model, and the frame after each step must
 // be accepted in the window of its own boundary.
@@ -397,7 +398,7 @@ void step_window_every(Env& env) {
   const uint32_t full = b.link->hop_correction();
   const uint32_t hop_a = static_cast<uint32_t>(corr_units(*b.master, 17.6e6));
   const uint32_t hop_b = static_cast<uint32_t>(corr_units(*b.master, 23.9e6));
-  const double late_fs = 80 * d.fine_fs();
+  const double late_fs = static_cast<double>((int64_t{5} << d.fine_w) / 2) * d.fine_fs();
   b.hook([&](unsigned j, FramePlan& p) {
     p.frame.corr_valid = j >= 7;
     p.frame.corr = j < 5 ? full - hop_a - hop_b : j < 7 ? full - hop_b : full;
