@@ -121,7 +121,7 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Router DRC violations, unrouted nets | 0 | 0, 0 (44,628 cells, 6,678 µm² in a 12,531 µm² core) | make pnr |
 | Routed netlist against the RTL | equal | proved | make equiv |
 | Synthesized netlist | passes a lock and pulses test, leaves reset known | sys/pulses passes (1,272 edges), every control output known from the second reset cycle on, over 70 cycles | make gate-sim |
-| Line and branch coverage of the RTL | 90 % | 96.3 % lines, 97.8 % branches, 46 of 50 cover points hit and 4 excluded with reasons | make coverage |
+| Line and branch coverage of the RTL | 90 % | 96.3 % lines, 97.7 % branches, 46 of 50 cover points hit and 4 excluded with reasons | make coverage |
 
 The enabled-flop share counts every flop except those named in section 1.3 of
 the specification. A gated flop counts in each cycle in which its gate is
