@@ -458,7 +458,8 @@ addresses inside and outside the map. The checks are listed below.
                           a reset or an enable, also the module below a reset module,
                           counted from the end of the last disturbance that reaches a
                           module while it acquires
-   end state              after ten quiet frames: TRACK, LOCKED, the master's N, no
+   end state              after ten quiet frames and the start of the phases that the
+                          last re-spread adds: TRACK, LOCKED, the master's N, no
                           pending command, ACTIVE and RUNNING as N and BASE give
    watchdog               the run fails when it outlasts two of its longest frames per
                           step

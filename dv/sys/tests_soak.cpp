@@ -1107,6 +1107,22 @@ void Soak::run(unsigned steps) {
     if (watchdog()) return;
     frame();
   }
+
+  // Added phases of a re-spread start only in period k_a + D (section 8.3),
+  // which can lie some tens of periods after the last command's boundary
+  auto starting = [&] {
+    for (const auto& m : mods_) {
+      const BlockModel& model = *m.dut->model;
+      if (model.respreads().empty() || model.valleys().empty()) continue;
+      const int64_t start = model.respreads().back().k_start;
+      if (start >= 0 && model.valleys().back().index <= start + 2) return true;
+    }
+    return false;
+  };
+  for (unsigned k = 0; k < 2 * kTailFrames && starting(); ++k) {
+    if (watchdog()) return;
+    frame();
+  }
   for (size_t i = 0; i < size_; ++i) check_segment(i, false);
   final_checks();
 
