@@ -559,6 +559,12 @@ added, the model renumbers that valley but keeps the offsets planned for it.
 Both were found by reading the specification against the model, not by a
 failing test.
 
+The model takes a step in its step cycle S (section 7.2 of the
+specification), but it passes the periods of a catch-up in cycle S, with their
+records in S + 4, where the time base spaces its records at least 8 cycles
+apart. STATUS.SEQ and PERIOD_IDX are therefore not compared from S − 2 until
+the records of a catch-up have come, or until S + 5 when there is none.
+
 The model does not leave out the valleys of a phase that a period word
 shorter than the one before it by more than T/N drops (section 7.3 of the
 specification). Gate edges are affected only when P_NOM is written while the

@@ -165,6 +165,9 @@ void BlockModel::reset() {
   arrival_ = 0;
   phase_err_ = 0;
   step_reads_ = StepReads{};
+  time_step_ = TimeStep{};
+  seq_unsure_from_ = 0;
+  seq_unsure_to_ = -1;
   servo_ = {};
   servo_.period = p_nom;
   y_log_.assign(1, {-1000, 0});
@@ -367,6 +370,7 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
               (pidx_now_ << 24);
       mask = 0x00FF3F2F;
       if (state_ == kOff) mask &= ~0x3F00u;
+      if (now_ >= seq_unsure_from_ && now_ <= seq_unsure_to_) mask &= ~0xFFFF0000u;
       return true;
     }
     case reg::kCmdStatus:
@@ -478,6 +482,12 @@ void BlockModel::advance(int64_t cycle) {
     int kind = -1;
     unsigned which = 0;
 
+    // Step of the time base, ahead of anything else in cycle S
+    if (time_step_.pending) {
+      best = time_step_.at;
+      kind = 8;
+    }
+
     // Frame reports; a frame still being sent gets its length once its type is in
     for (Pending& p : pending_) {
       if (!p.decoded && !p.rx.complete && p.rx.chips->size() >= 12) {
@@ -515,10 +525,11 @@ void BlockModel::advance(int64_t cycle) {
       }
     }
 
-    // Reference commit
+    // Reference commit; one that ends in S - 1 or S is dropped and taken again at its moved time
     if (next_commit_ <= last_index()) {
       const int64_t cc = cycle_of(valley(next_commit_).z_int()) - kRefLead;
-      if (cc < best) {
+      const bool dropped = time_step_.pending && cc >= time_step_.at - 1;
+      if (cc < best && !dropped) {
         best = cc;
         kind = 3;
       }
@@ -581,6 +592,7 @@ void BlockModel::advance(int64_t cycle) {
         break;
       }
       case 7: place_phases(); break;
+      case 8: take_time_step(at); break;
       default: break;
     }
   }
@@ -651,7 +663,8 @@ void BlockModel::commit_ref(int64_t k, int64_t cycle) {
   valleys_.push_back(next);
   number_next(k);
   last_commit_cycle_ = cycle;
-  compute_offsets(k + 1, cycle + kRefRecord);
+  // A commit point that ends in S - 2 sends no record of its own; its period is sent in S + 13
+  if (!time_step_.pending || cycle < time_step_.at - 2) compute_offsets(k + 1, cycle + kRefRecord);
   next_commit_ = k + 1;
 }
 
@@ -691,6 +704,17 @@ void BlockModel::occur_valley(int64_t k, int64_t cycle) {
   next_occur_ = k + 1;
 }
 
+// STATUS.SEQ shows a phase step's numbering from S + 3, while the counter takes
+// the frame's sequence for the step boundary at the decision
+unsigned BlockModel::local_seq() const {
+  if (!time_step_.pending || !time_step_.phase) return seq_now_;
+  unsigned seq = time_step_.seq;
+  for (int64_t k = std::max(base_, time_step_.boundary_k + 1); k < next_occur_; ++k) {
+    if (valley(k).boundary) seq = (seq + 1) & 0xFF;
+  }
+  return seq;
+}
+
 void BlockModel::renumber(int64_t from_k, unsigned seq_at_boundary) {
   unsigned seq = seq_at_boundary;
   for (int64_t k = from_k; k <= last_index(); ++k) {
@@ -700,25 +724,50 @@ void BlockModel::renumber(int64_t from_k, unsigned seq_at_boundary) {
   }
 }
 
-void BlockModel::apply_step(int64_t cycle, int64_t boundary_k, int32_t e_full, unsigned seq) {
-  // Future valleys move; the fraction of Z is kept
-  for (int64_t k = next_occur_; k <= last_index(); ++k) {
-    Valley& v = valley(k);
-    const int64_t old_cycle = cycle_of(v.z_int());
-    if (old_cycle >= cycle && old_cycle <= cycle + kServoMax + kReportSlack) {
-      notes_.push_back("valley inside the step latency");
-    }
-    v.zq += int64_t{e_full} * (int64_t{1} << 24);
+// Every valley after the report moves, also one that passed between the report
+// and S, so that a boundary passed there gets its window at its moved time. The
+// fraction of Z is kept.
+void BlockModel::apply_step(int64_t from_k, int64_t boundary_k, int32_t e_full, unsigned seq) {
+  for (int64_t k = std::max({base_, boundary_k + 1, from_k}); k <= last_index(); ++k) {
+    valley(k).zq += int64_t{e_full} * (int64_t{1} << 24);
   }
 
   // A second phase step before the next boundary refers to the moved one
   last_boundary_z_ += e_full;
 
   // Sequence from the step boundary on
-  seq_now_ = seq;
   const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
   for (int64_t k = std::max(boundary_k, base_); k <= last_index(); ++k) {
     valley(k).seq = (seq + static_cast<unsigned>((k - boundary_k) / m)) & 0xFF;
+  }
+  seq_now_ = next_occur_ - 1 >= std::max(boundary_k, base_) ? valley(next_occur_ - 1).seq : seq;
+}
+
+// The time base takes a step in cycle S. Valleys before S have passed at their
+// old times, and the commit points that end in S - 1 or S have been held back,
+// so they are taken at their moved times (section 7.2).
+void BlockModel::take_time_step(int64_t cycle) {
+  const TimeStep st = time_step_;
+  time_step_.pending = false;
+  if (st.phase) {
+    apply_step(st.from_k, st.boundary_k, st.value, st.seq);
+  } else {
+    shift_phase(st.window_k, st.value);
+  }
+  if (state_ != kOff) arm_command(st.frame, cycle + kArmAfterStep);
+  step_records(cycle);
+
+  // STATUS.SEQ reads the new numbering from S + 3, and a catch-up shows its
+  // periods as their records come, at least 8 cycles apart
+  int64_t behind = 0;
+  for (int64_t k = next_occur_; k <= last_index(); ++k) {
+    if (cycle_of(valley(k).z_int()) - kRefLead < cycle) ++behind;
+  }
+  seq_unsure_from_ = cycle - 2;
+  seq_unsure_to_ = behind ? cycle + kStepRecord + kStepRecordSecond + (behind + 1) * (kRecordGap + 1) + 8 : cycle + 5;
+  if (trace) {
+    std::printf("  model %s time base step cycle %lld by %d, %lld periods behind\n", name.c_str(),
+                static_cast<long long>(cycle), st.value, static_cast<long long>(behind));
   }
 }
 
@@ -752,6 +801,10 @@ void BlockModel::frame(const RxFrame& rx) {
     if (window_.rx_rise > taken - 1 && window_.rx_rise <= taken + 1 && rx.lead_cycle <= hold_end) {
       ++ambiguities_;
       notes_.push_back("leading edge taken next to the cycle in which the window opens");
+      if (trace) {
+        std::printf("  model %s leading edge cycle %lld next to the window opening in cycle %lld\n", name.c_str(),
+                    static_cast<long long>(rx.lead_cycle), static_cast<long long>(window_.rx_rise));
+      }
     }
   }
   pending_.push_back(p);
@@ -855,13 +908,17 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
                                     static_cast<unsigned>(fine_w_));
 
-  // The time base takes the step in S = R + 9, so a reference commit point before S still
-  // commits its valley at the old times (section 7.2)
+  // The time base takes the step in S = R + 9 (section 7.2)
   const int64_t step_at = p.report + kPhaseStepAt;
-  while (next_commit_ <= last_index() && cycle_of(valley(next_commit_).z_int()) - kRefLead <= step_at) {
-    commit_ref(next_commit_, cycle_of(valley(next_commit_).z_int()) - kRefLead);
-  }
-  apply_step(cycle, b, r.e_full, f.seq);
+  time_step_ = TimeStep{};
+  time_step_.pending = true;
+  time_step_.at = step_at;
+  time_step_.phase = true;
+  time_step_.value = r.e_full;
+  time_step_.boundary_k = b;
+  time_step_.seq = f.seq;
+  time_step_.from_k = next_occur_;
+  time_step_.frame = f;
 
   // Reads return the new PHASE_ERR from R + 9 and the new ARRIVAL from R + 11
   step_reads_ = {phase_err_, static_cast<int32_t>(arrival_), p.report - 2, p.report + kReportSlack};
@@ -883,14 +940,12 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   misses_ = 0;
   if (state_ == kLos) state_ = kAcquire;
   take_count(f.n_active, step_at + kCountAfterStep);
-  arm_command(f, step_at + kArmAfterStep);
-  step_records(step_at);
 
-  // Windows from the next boundary on
+  // Windows from the next boundary on, started after the step
   const unsigned m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
   window_active_ = false;
   next_window_k_ = b + m;
-  window_start_ = cycle;
+  window_start_ = step_at;
   char text[160];
   std::snprintf(text, sizeof(text), "step at cycle %lld: e_full %d, seq %u, A %lld, Zf %lld, ts %u, corr %u",
                 static_cast<long long>(cycle), r.e_full, f.seq, static_cast<long long>(arrival_),
@@ -902,19 +957,11 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
 // A boundary after the window's own that passed before the step gets its
 // window with its moved time, so those valleys move as well. The last boundary
 // moves too, because a later phase step refers to its moved time (section 6.3).
-void BlockModel::shift_phase(int64_t cycle, int32_t e_full) {
-  for (int64_t k = std::max(base_, window_k_ + 1); k < next_occur_; ++k) {
+void BlockModel::shift_phase(int64_t window_k, int32_t e_full) {
+  for (int64_t k = std::max(base_, window_k + 1); k <= last_index(); ++k) {
     valley(k).zq += int64_t{e_full} * (int64_t{1} << 24);
   }
   last_boundary_z_ += e_full;
-  for (int64_t k = next_occur_; k <= last_index(); ++k) {
-    Valley& v = valley(k);
-    const int64_t old_cycle = cycle_of(v.z_int());
-    if (old_cycle >= cycle && old_cycle <= cycle + kServoMax + kReportSlack) {
-      notes_.push_back("valley inside the step latency");
-    }
-    v.zq += int64_t{e_full} * (int64_t{1} << 24);
-  }
 }
 
 // Gain normalization L: bit length of M + n, n the reference valleys from the
@@ -954,17 +1001,21 @@ void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
 
   // Both steps move by the change of the error since the last loop update only
   const int32_t drift = static_cast<int32_t>(static_cast<uint32_t>(r.e_full) - static_cast<uint32_t>(e_last_));
-  shift_phase(cycle, drift);
+  const int64_t step_at = p.report + (frequency ? kFreqStepAt : kReStepAt);
+  time_step_ = TimeStep{};
+  time_step_.pending = true;
+  time_step_.at = step_at;
+  time_step_.frequency = frequency;
+  time_step_.value = drift;
+  time_step_.window_k = window_k_;
+  time_step_.frame = f;
   arrival_ = r.c_f + e_last_;
   w_eff_ = regs_.at(reg::kWin);
   step_cv_ = f.corr_valid;
   lock_count_ = 0;
   misses_ = 0;
   phase_err_ = r.e_full;
-  const int64_t step_at = p.report + (frequency ? kFreqStepAt : kReStepAt);
   take_count(f.n_active, step_at + kCountAfterStep);
-  arm_command(f, step_at + kArmAfterStep);
-  step_records(step_at);
   if (frequency) {
     // I grows by D/(2M), the drift of two frames, through R(M) = round(2^(17 + L_M) / M)
     freq_stepped_ = true;
@@ -991,6 +1042,7 @@ void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
                 static_cast<long long>(arrival_), static_cast<long long>(window_.zf), p.ts, f.corr);
   notes_.push_back(text);
   end_window(cycle, f.corr_valid ? 0 : 1);
+  window_start_ = step_at;
 }
 
 void BlockModel::accept(Pending& p, int64_t cycle) {
@@ -1264,6 +1316,9 @@ void BlockModel::enter_off(int64_t cycle) {
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_.period = p_nom;
   y_log_.push_back({cycle, 0});
+
+  // A frequency step is abandoned when OFF begins before its step cycle (section 15)
+  if (time_step_.pending && time_step_.frequency && cycle < time_step_.at) time_step_.pending = false;
 
   // A pending command and a late count change are dropped without an event (section 8.2)
   cmd_pending_ = false;
@@ -1576,6 +1631,12 @@ void BlockModel::place_phases() {
 // valley's commit point has passed, that committed period again in S + 13 (section 7.2)
 void BlockModel::step_records(int64_t step_at) {
   const int64_t first = std::max(step_at + kStepRecord, last_record_ + kRecordGap);
+  if (trace) {
+    std::printf("  model %s step records from %lld: next valley %lld at cycle %lld, committed %d\n", name.c_str(),
+                static_cast<long long>(first), static_cast<long long>(next_occur_),
+                static_cast<long long>(next_occur_ <= last_index() ? cycle_of(valley(next_occur_).z_int()) : -1),
+                next_occur_ <= last_index() ? valley(next_occur_).committed : -1);
+  }
   step_records_.push_back({first, next_occur_});
   if (next_occur_ <= last_index() && valley(next_occur_).committed) {
     step_records_.push_back({first + kStepRecordSecond, next_occur_ + 1});

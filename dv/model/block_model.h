@@ -169,7 +169,7 @@ class BlockModel {
   bool stepped() const { return stepped_; }
   bool freq_settled() const { return freq_settled_; }
   unsigned n_active() const { return n_; }
-  unsigned local_seq() const { return seq_now_; }
+  unsigned local_seq() const;  // the local sequence counter, with a phase step taken from its decision
   uint32_t events() const { return events_; }
   uint32_t event_history() const { return event_history_; }
   const std::vector<Capture>& updates() const { return updates_; }
@@ -266,15 +266,16 @@ class BlockModel {
   void occur_valley(int64_t k, int64_t cycle);
   void stage(int64_t lo, int64_t hi, uint64_t period);
   void stage_after_report(int64_t report, int64_t word_early, int64_t word_late, uint64_t period);
-  void apply_step(int64_t cycle, int64_t boundary_k, int32_t e_full, unsigned seq);
+  void apply_step(int64_t from_k, int64_t boundary_k, int32_t e_full, unsigned seq);
   void renumber(int64_t from_k, unsigned seq_at_boundary);
+  void take_time_step(int64_t cycle);
 
   // Window and state
   void maybe_start_window(int64_t cycle);
   void report(Pending& p, int64_t cycle);
   void take_step(Pending& p, int64_t cycle);
   void window_step(Pending& p, int64_t cycle, bool frequency);
-  void shift_phase(int64_t cycle, int32_t e_full);
+  void shift_phase(int64_t window_k, int32_t e_full);
   unsigned gain_norm(const Pending& p);
   void accept(Pending& p, int64_t cycle);
   void outcome_miss(int64_t cycle, bool at_hold_end = false);
@@ -376,6 +377,23 @@ class BlockModel {
     int64_t report_hi = -1000;
   };
   StepReads step_reads_;
+
+  // Step that the time base takes in cycle S of section 7.2, after its decision
+  struct TimeStep {
+    bool pending = false;
+    int64_t at = 0;
+    bool phase = false;
+    bool frequency = false;
+    int32_t value = 0;       // fine steps by which the reference carrier moves
+    int64_t boundary_k = 0;  // phase step: the boundary it refers to, and its sequence
+    unsigned seq = 0;
+    int64_t from_k = 0;      // phase step: first valley after the report
+    int64_t window_k = 0;    // re-step and frequency step: the window's boundary
+    Frame frame;             // its command is armed in S + 6
+  };
+  TimeStep time_step_;
+  int64_t seq_unsure_from_ = 0;  // STATUS.SEQ and PERIOD_IDX not checked over this span
+  int64_t seq_unsure_to_ = -1;
   ServoState servo_;
   int64_t lock_cycle_ = -1;
   int64_t los_cycle_ = -1;
