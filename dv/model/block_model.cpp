@@ -199,6 +199,7 @@ void BlockModel::reset() {
   waiting_low_ = 0;
   planned_boundary_ = -1;
   boundary_n_ = 0;
+  boundary_due_ = false;
   respread_log_.clear();
   step_records_.clear();
   last_record_ = -1000;
@@ -1510,21 +1511,26 @@ void BlockModel::compute_offsets(int64_t k_next, int64_t record) {
   }
   last_record_ = record;
 
-  // The record whose period starts at a boundary takes the count that the boundary applies,
-  // and so do the records after it until the boundary passes
+  // The record whose period starts at a boundary takes the count that a change due at the
+  // boundary applies, and so do the records after it until the boundary passes. Without
+  // such a change every record takes the count that STATUS.N reads (section 8.1).
   if (placed) {
     unsigned n_plan = n_shown;
     if (prev_boundary && planned_boundary_ == k_next - 1) {
-      n_plan = boundary_n_;
+      if (boundary_due_) n_plan = boundary_n_;
     } else if (prev_boundary) {
-      for (unsigned n_new : changes_due(valley(k_next - 1).seq, record)) n_plan = n_new;
+      const std::vector<unsigned> due = changes_due(valley(k_next - 1).seq, record);
+      for (unsigned n_new : due) n_plan = n_new;
       planned_boundary_ = k_next - 1;
       boundary_n_ = n_plan;
+      boundary_due_ = !due.empty();
     }
     if (v.boundary) {
-      for (unsigned n_new : changes_due(v.seq, record)) n_plan = n_new;
+      const std::vector<unsigned> due = changes_due(v.seq, record);
+      for (unsigned n_new : due) n_plan = n_new;
       planned_boundary_ = k_next;
       boundary_n_ = n_plan;
+      boundary_due_ = !due.empty();
     }
     plan_n_ = n_plan;
     start_waiting_ = false;

@@ -448,7 +448,8 @@ class BlockModel {
   int64_t start_k_ = 0;
   unsigned waiting_low_ = 0;
   int64_t planned_boundary_ = -1;
-  unsigned boundary_n_ = 0;  // count a placed plan took for planned_boundary_
+  unsigned boundary_n_ = 0;     // count a placed plan took for planned_boundary_
+  bool boundary_due_ = false;  // a change was due at planned_boundary_ when it was planned
   std::vector<RespreadRecord> respread_log_;
   std::deque<std::pair<int64_t, int64_t>> step_records_;  // record cycle and the period it plans
   int64_t last_record_ = -1000;
