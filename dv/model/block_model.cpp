@@ -1043,7 +1043,9 @@ void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
                 static_cast<long long>(arrival_), static_cast<long long>(window_.zf), p.ts, f.corr);
   notes_.push_back(text);
   end_window(cycle, f.corr_valid ? 0 : 1);
-  window_start_ = step_at;
+
+  // The first window kept across the step starts in S + 3 (section 6.3)
+  window_start_ = step_at + 3;
 }
 
 void BlockModel::accept(Pending& p, int64_t cycle) {
