@@ -578,10 +578,15 @@ Both were found by reading the specification against the model, not by a
 failing test.
 
 The model takes a step in its step cycle S (section 7.2 of the
-specification), but it passes the periods of a catch-up in cycle S, with their
-records in S + 4, where the time base spaces its records at least 8 cycles
-apart. STATUS.SEQ and PERIOD_IDX are therefore not compared from S − 2 until
-the records of a catch-up have come, or until S + 5 when there is none.
+specification) and spaces the records of a catch-up exactly 8 cycles apart,
+where the time base keeps at least 8. ACTIVE is therefore not compared over a
+catch-up of two periods or more, and STATUS.SEQ and PERIOD_IDX are not
+compared from S − 2 until the records of a catch-up have come, or until S + 5
+when there is none. The specification does not say whether a valley in cycle S
+or just after it passes at its old time. When a step meets a valley in
+S − 1 to S + 3, or a commit point in S − 3 to S − 1, which also covers the
+report's span of a cycle, the three fields are not compared until the record
+of the next commit point.
 
 The model does not leave out the valleys of a phase that a period word
 shorter than the one before it by more than T/N drops (section 7.3 of the

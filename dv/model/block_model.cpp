@@ -203,6 +203,11 @@ void BlockModel::reset() {
   respread_log_.clear();
   step_records_.clear();
   last_record_ = -1000;
+  catchup_count_ = 0;
+  catchup_from_ = 0;
+  catchup_to_ = -1;
+  step_unsure_from_ = 0;
+  step_unsure_to_ = -1;
   active_log_.assign(1, {-1000, 0});
 
   phases_.assign(nph_, PhaseRun(static_cast<unsigned>(fine_w_)));
@@ -422,6 +427,8 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
           unsure |= active ^ entry.second;
         }
       }
+      if (catchup_count_ >= 2 && now_ >= catchup_from_ && now_ <= catchup_to_) unsure = 0xFF;
+      if (now_ >= step_unsure_from_ && now_ <= step_unsure_to_) unsure = 0xFF;
       value = active | (fault_in_ << 16);
       mask = 0x00FF00FF & ~unsure;
       return true;
@@ -526,12 +533,14 @@ void BlockModel::advance(int64_t cycle) {
       }
     }
 
-    // Reference commit; one that ends in S - 1 or S is dropped and taken again at its moved time
+    // Reference commit; one that ends in S - 1 or S is dropped and taken again at its moved
+    // time. A commit point in the past, as in a catch-up, is taken when its record can be sent.
     if (next_commit_ <= last_index()) {
       const int64_t cc = cycle_of(valley(next_commit_).z_int()) - kRefLead;
       const bool dropped = time_step_.pending && cc >= time_step_.at - 1;
-      if (cc < best && !dropped) {
-        best = cc;
+      const int64_t when = std::max(cc, record_slot() - kRefRecord);
+      if (when < best && !dropped) {
+        best = when;
         kind = 3;
       }
     }
@@ -549,8 +558,8 @@ void BlockModel::advance(int64_t cycle) {
       }
     }
 
-    // Valley occurrence
-    if (next_occur_ <= last_index()) {
+    // Valley occurrence; a valley passed in a catch-up shows once its commit point is taken
+    if (next_occur_ <= last_index() && valley(next_occur_).committed) {
       const int64_t oc = cycle_of(valley(next_occur_).z_int());
       if (oc < best) {
         best = oc;
@@ -664,9 +673,29 @@ void BlockModel::commit_ref(int64_t k, int64_t cycle) {
   valleys_.push_back(next);
   number_next(k);
   last_commit_cycle_ = cycle;
+
+  // The records of a catch-up come at least 8 cycles apart, so ACTIVE is not
+  // checked while more than one of them may have slipped by a cycle
+  const int64_t record = cycle + kRefRecord;
+  if (cycle > cycle_of(v.z_int()) - kRefLead) {
+    if (record > catchup_to_) {
+      catchup_count_ = 0;
+      catchup_from_ = record + kActiveAfterRecord - 2;
+    }
+    ++catchup_count_;
+    catchup_to_ = record + kActiveAfterRecord + static_cast<int64_t>(catchup_count_) + 2;
+  }
+
   // A commit point that ends in S - 2 sends no record of its own; its period is sent in S + 13
-  if (!time_step_.pending || cycle < time_step_.at - 2) compute_offsets(k + 1, cycle + kRefRecord);
+  if (!time_step_.pending || cycle < time_step_.at - 2) compute_offsets(k + 1, record);
   next_commit_ = k + 1;
+}
+
+// Earliest cycle of the next reference record, 8 cycles after the last one sent or due
+int64_t BlockModel::record_slot() const {
+  int64_t last = last_record_;
+  if (!step_records_.empty()) last = std::max(last, step_records_.back().first);
+  return last + kRecordGap;
 }
 
 // Period index of the valley after k, from the FRAME value in the second cycle
@@ -750,6 +779,20 @@ void BlockModel::apply_step(int64_t from_k, int64_t boundary_k, int32_t e_full, 
 void BlockModel::take_time_step(int64_t cycle) {
   const TimeStep st = time_step_;
   time_step_.pending = false;
+
+  // The specification does not say whether a valley in S or just after it
+  // passes at its old time, and S follows the report's span of a cycle either
+  // way. Such a valley, or a commit point next to S - 2, changes only which
+  // records the step sends and when the valley shows, so STATUS.SEQ,
+  // PERIOD_IDX and ACTIVE are not checked until the commit point after it.
+  int64_t near_k = -1;
+  for (int64_t k = next_occur_; k <= last_index() && near_k < 0; ++k) {
+    const int64_t old_cycle = cycle_of(valley(k).z_int());
+    const int64_t old_commit = old_cycle - kRefLead;
+    if ((old_cycle >= cycle - 1 && old_cycle <= cycle + 3) || (old_commit >= cycle - 3 && old_commit <= cycle - 1)) {
+      near_k = k;
+    }
+  }
   if (st.phase) {
     apply_step(st.from_k, st.boundary_k, st.value, st.seq);
   } else {
@@ -766,6 +809,18 @@ void BlockModel::take_time_step(int64_t cycle) {
   }
   seq_unsure_from_ = cycle - 2;
   seq_unsure_to_ = behind ? cycle + kStepRecord + kStepRecordSecond + (behind + 1) * (kRecordGap + 1) + 8 : cycle + 5;
+  if (near_k >= 0) {
+    const int64_t after = near_k + 1 <= last_index() ? cycle_of(valley(near_k + 1).z_int())
+                                                     : cycle_of(valley(near_k).z_int() + period_fine_int());
+    const int64_t to = std::max(after - kRefLead, cycle) + kRefRecord + kActiveAfterRecord + 2;
+    seq_unsure_to_ = std::max(seq_unsure_to_, to);
+    step_unsure_from_ = cycle - 2;
+    step_unsure_to_ = to;
+    if (trace) {
+      std::printf("  model %s step next to the valley of period %lld, not checked to cycle %lld\n", name.c_str(),
+                  static_cast<long long>(near_k), static_cast<long long>(to));
+    }
+  }
   if (trace) {
     std::printf("  model %s time base step cycle %lld by %d, %lld periods behind\n", name.c_str(),
                 static_cast<long long>(cycle), st.value, static_cast<long long>(behind));
@@ -1527,7 +1582,10 @@ void BlockModel::compute_offsets(int64_t k_next, int64_t record) {
       boundary_n_ = n_plan;
       boundary_due_ = !due.empty();
     }
-    if (v.boundary) {
+    if (v.boundary && planned_boundary_ == k_next) {
+      // A step record plans the boundary period again and keeps what the first record took
+      n_plan = boundary_due_ ? boundary_n_ : n_shown;
+    } else if (v.boundary) {
       const std::vector<unsigned> due = changes_due(v.seq, record);
       for (unsigned n_new : due) n_plan = n_new;
       planned_boundary_ = k_next;
@@ -1632,7 +1690,7 @@ void BlockModel::place_phases() {
                 placement_.n_shown, plan_n_, state_name(state_), locked_);
   }
   active_log_.push_back({record + kActiveAfterRecord, v.active});
-  if (active_log_.size() > 4) active_log_.pop_front();
+  if (active_log_.size() > 8) active_log_.pop_front();
 }
 
 // A step sends the record of the period in progress in S + 4 and, when the next

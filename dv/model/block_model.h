@@ -262,6 +262,7 @@ class BlockModel {
   const Valley& valley(int64_t k) const { return valleys_[static_cast<size_t>(k - base_)]; }
   int64_t last_index() const { return base_ + static_cast<int64_t>(valleys_.size()) - 1; }
   void commit_ref(int64_t k, int64_t cycle);
+  int64_t record_slot() const;
   void number_next(int64_t k);
   void occur_valley(int64_t k, int64_t cycle);
   void stage(int64_t lo, int64_t hi, uint64_t period);
@@ -453,6 +454,11 @@ class BlockModel {
   std::vector<RespreadRecord> respread_log_;
   std::deque<std::pair<int64_t, int64_t>> step_records_;  // record cycle and the period it plans
   int64_t last_record_ = -1000;
+  unsigned catchup_count_ = 0;  // records of the catch-up in progress, shown ACTIVE unsure over the span
+  int64_t catchup_from_ = 0;
+  int64_t catchup_to_ = -1;
+  int64_t step_unsure_from_ = 0;  // ACTIVE not checked over a step next to a valley or commit point
+  int64_t step_unsure_to_ = -1;
   std::deque<std::pair<int64_t, uint32_t>> active_log_;  // cycle from which ACTIVE shows a plan
 
   // Phases
