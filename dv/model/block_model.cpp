@@ -1564,7 +1564,10 @@ void BlockModel::compute_offsets(int64_t k_next, int64_t record) {
   const unsigned n_shown = n_at(record);
   if (record >= n_from_ - kReportSpan && record < n_from_ + kReportSpan && n_ != n_prev_) {
     ++ambiguities_;
-    notes_.push_back("plan record inside the report span of a count taken in ACQUIRE");
+    char text[160];
+    std::snprintf(text, sizeof(text), "plan record at cycle %lld inside the report span of a count taken from %lld",
+                  static_cast<long long>(record), static_cast<long long>(n_from_));
+    notes_.push_back(text);
   }
   last_record_ = record;
 
@@ -1582,9 +1585,9 @@ void BlockModel::compute_offsets(int64_t k_next, int64_t record) {
       boundary_n_ = n_plan;
       boundary_due_ = !due.empty();
     }
-    if (v.boundary && planned_boundary_ == k_next) {
-      // A step record plans the boundary period again and keeps what the first record took
-      n_plan = boundary_due_ ? boundary_n_ : n_shown;
+    if (v.boundary && planned_boundary_ == k_next && boundary_due_) {
+      // A step record that plans the boundary period again follows the record that took a change
+      n_plan = boundary_n_;
     } else if (v.boundary) {
       const std::vector<unsigned> due = changes_due(v.seq, record);
       for (unsigned n_new : due) n_plan = n_new;
