@@ -476,7 +476,8 @@ addresses inside and outside the map. The checks are listed below.
                           a reset or an enable, also the module below a reset module,
                           counted from the end of the last disturbance that reaches a
                           module while it acquires
-   end state              after ten quiet frames: TRACK, LOCKED, the master's N, no
+   end state              after ten quiet frames and the start of the phases that the
+                          last re-spread adds: TRACK, LOCKED, the master's N, no
                           pending command, ACTIVE and RUNNING as N and BASE give
    watchdog               the run fails when it outlasts two of its longest frames per
                           step
@@ -575,6 +576,17 @@ hold end. When a FRAME write reaches the period index of a valley already
 added, the model renumbers that valley but keeps the offsets planned for it.
 Both were found by reading the specification against the model, not by a
 failing test.
+
+The model takes a step in its step cycle S (section 7.2 of the
+specification) and spaces the records of a catch-up exactly 8 cycles apart,
+where the time base keeps at least 8. ACTIVE is therefore not compared over a
+catch-up of two periods or more, and STATUS.SEQ and PERIOD_IDX are not
+compared from S − 2 until the records of a catch-up have come, or until S + 5
+when there is none. The specification does not say whether a valley in cycle S
+or just after it passes at its old time. When a step meets a valley in
+S − 1 to S + 3, or a commit point in S − 3 to S − 1, which also covers the
+report's span of a cycle, the three fields are not compared until the record
+of the next commit point.
 
 The model does not leave out the valleys of a phase that a period word
 shorter than the one before it by more than T/N drops (section 7.3 of the
