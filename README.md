@@ -133,36 +133,45 @@ local phase active and one duty beat per phase per period.
 Each line gives the issue and its reason. Checks that fail for a listed reason
 are named in `dv/known_issues.txt` with the failure lines they are expected to
 print, and do not fail CI when they fail with those lines alone. Any other
-failure of a listed check fails CI. Release 1.0 is not
-marked, and VERSION reads 0.9, because soak runs outside CI still disagree
-with the reference model in cases whose cause is not followed to the end, so
-the absence of data corruption cannot be claimed yet.
+failure of a listed check fails CI. Release 1.0 is not marked, and VERSION
+reads 0.9, because two soak disagreements wait for the specification to
+decide them, the model leaves some fields unchecked next to a step, and the
+chain targets below are missed.
 
 - The constrained-random soak tests (sys/soak_single and sys/soak_chain2)
-  pass at seeds 1 to 3 at the shipped build. Runs outside CI at more seeds
-  (4 to 16 at the shipped build, 1 to 6 at NPH = 1 with FINE_W = 4 and at
-  NPH = 8 with FINE_W = 6) still stop on disagreements with the model at
-  some seeds, each listed in `dv/known_issues.txt`: PHASE_STATUS.ACTIVE right
-  after a phase step, PHASE_ERR at a phase step whose boundary lies inside
-  the report span, the sequence after a reset at NPH = 1, ACTIVE in ACQUIRE
-  after a missed window, and one PHASE_ERR difference in a run four times
-  longer. Each of these was traced to the model, the test or a wording of the
-  specification as far as it was followed, but three were not followed to
-  the end, and no run showed an overlap, a dead-time breach, a watchdog or a
-  hang. These probes ran with the lock gains of the previous release. With
-  the current ones seed 1 passes at NPH = 1 and NPH = 8, and the other probe
-  seeds were not run again.
-- sys/soak_chain2 seed 2 in CI stops on PHASE_STATUS.ACTIVE of module 2 after
-  a phase step whose step cycle S comes after the valley of the period in
-  progress. The RTL lets that valley pass and sends the record of S + 4 with
-  N = 0, as section 7.2 gives, while the model moves the valleys at the
-  decision and expects a second record. The model is at fault. A model that
-  moves the valleys at S passes this seed but broke sys/pulses and sys/los,
-  so it did not land. The soak tests and the new link tests found four faults of the RTL,
-  now fixed: a pending phase-count command that stayed pending for ever
-  across OFF, a phase started by a re-spread that could lose its first
-  valley, a window held past its end by a frame already in decode, and a
-  forwarded frame that could carry CORR_VALID with the old hop delay.
+  pass at seeds 1 to 3 at the shipped build in CI. Outside CI, with the
+  current lock gains and model, soak_single passes at seeds 1 to 16 and
+  soak_chain2 at every seed but 4 and 15 at the shipped build. Both pass at
+  seeds 1 to 6 at NPH = 8, FINE_W = 6, and at NPH = 1, FINE_W = 4 except
+  soak_chain2 seed 2. Every earlier disagreement was a fault of the model
+  or the test and is mended. No run showed an overlap, a dead-time breach, a
+  watchdog or a hang. The runs four times as long were not repeated.
+- soak_chain2 seeds 4 and 15 stop on a timing ambiguity of the model. At
+  seed 4 a calibration request is taken next to the cycle in which a window
+  opens, where the receiver may take an edge in n + 2 to n + 4 and the
+  specification gives no aperture. At seed 15 a phase step's first record
+  falls in S + 7, the cycle from which STATUS.N reads the frame's count, and
+  the model knows the report cycle only to within one cycle. The test does
+  not keep its stimulus clear of these cases. chain_4 at NPH = 8,
+  FINE_W = 6 (seeds 1 and 2, outside CI) stops on the second kind, at the
+  phase step of module 4. At seed 3 module 4 of that run peaks at 1,238 ps
+  against 1 ns, and its cause was not followed.
+- Two questions are open in the specification. Whether a valley in cycle S
+  or just after it passes at its old time: the RTL lets it pass, and the
+  model leaves STATUS.SEQ, PERIOD_IDX and PHASE_STATUS.ACTIVE unchecked for
+  a step from S − 1 to S + 3 of a valley or S − 3 to S − 1 of a commit point
+  (soak_chain2 seed 7). And whether the active count of a frame whose
+  outcome moves HOLDOVER to LOS applies at once or as a late change at the
+  next boundary (section 8.2): at NPH = 1, FINE_W = 4, soak_chain2 seed 2,
+  the RTL reads the new N about 160 cycles after the report and the model
+  only at the next boundary. The model also spaces catch-up records exactly
+  8 cycles apart, where the specification says at least 8, and leaves ACTIVE
+  unchecked over a catch-up of two or more periods.
+- The soak tests and the link tests found four faults of the RTL, now fixed:
+  a pending phase-count command that stayed pending for ever across OFF, a
+  phase started by a re-spread that could lose its first valley, a window
+  held past its end by a frame already in decode, and a forwarded frame that
+  could carry CORR_VALID with the old hop delay.
 - At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,205 ps
   peak against 1 ns, at 185 ps RMS (1,075 ps with the lock gains of the
   previous release). Its frequency step is off by about 53 ppm, a draw of
