@@ -369,6 +369,17 @@ package vp_pkg;
   // Helpers
   // ===========================================================================
 
+  // 32-bit add as two halves, the upper one for both carries
+  function automatic time_t time_add_split(time_t a, time_t b);
+    logic [  TIME_W/2:0] low;
+    logic [TIME_W/2-1:0] high_0;
+    logic [TIME_W/2-1:0] high_1;
+    low = {1'b0, a[TIME_W/2-1:0]} + {1'b0, b[TIME_W/2-1:0]};
+    high_0 = a[TIME_W-1:TIME_W/2] + b[TIME_W-1:TIME_W/2];
+    high_1 = a[TIME_W-1:TIME_W/2] + b[TIME_W-1:TIME_W/2] + 1'b1;
+    return {low[TIME_W/2] ? high_1 : high_0, low[TIME_W/2-1:0]};
+  endfunction
+
   // Modular time compare: a at or before b
   function automatic logic time_le(time_t a, time_t b);
     time_t diff;

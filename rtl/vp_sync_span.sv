@@ -87,21 +87,6 @@ module vp_sync_span
   } span_state_e;
 
   // ===========================================================================
-  // Helpers
-  // ===========================================================================
-
-  // 32-bit add as two halves, the upper one for both carries
-  function automatic time_t add_split(time_t a, time_t b);
-    logic [  HALF_W:0] low;
-    logic [HALF_W-1:0] high_0;
-    logic [HALF_W-1:0] high_1;
-    low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
-    high_0 = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W];
-    high_1 = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W] + 1'b1;
-    return {low[HALF_W] ? high_1 : high_0, low[HALF_W-1:0]};
-  endfunction
-
-  // ===========================================================================
   // State
   // ===========================================================================
 
@@ -389,7 +374,7 @@ module vp_sync_span
   // boundaries move with the reference carrier, by the step value registered
   // in the cycle before, and no record or window start falls in that cycle.
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_move
-    assign queue_zf_moved[i] = move_q ? add_split(queue_zf_q[i], step_off_q) : queue_zf_q[i];
+    assign queue_zf_moved[i] = move_q ? time_add_split(queue_zf_q[i], step_off_q) : queue_zf_q[i];
   end
 
   assign step_off_d = move_i ? time_t'(step_val_i) : step_off_q;

@@ -49,7 +49,6 @@ module vp_timebase
   localparam int unsigned REC_MIN_LEAD = 40;
   localparam int unsigned REC_SPACING = 8;
   localparam int unsigned SPACE_W = $clog2(REC_SPACING);
-  localparam int unsigned HALF_W = TIME_W / 2;
 
   localparam time_t REF_LEAD_FINE = time_t'(REF_LEAD) << FINE_W;
 
@@ -64,21 +63,6 @@ module vp_timebase
     TB_PREP   = 4'd7,
     TB_GAP    = 4'd8
   } tb_state_e;
-
-  // ===========================================================================
-  // Helpers
-  // ===========================================================================
-
-  // 32-bit add as two halves, the upper one for both carries
-  function automatic time_t add_split(time_t a, time_t b, logic carry);
-    logic [  HALF_W:0] low;
-    logic [HALF_W-1:0] high_0;
-    logic [HALF_W-1:0] high_1;
-    low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]} + {{HALF_W{1'b0}}, carry};
-    high_0 = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W];
-    high_1 = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W] + 1'b1;
-    return {low[HALF_W] ? high_1 : high_0, low[HALF_W-1:0]};
-  endfunction
 
   // ===========================================================================
   // Coarse counter, never gated
@@ -283,14 +267,14 @@ module vp_timebase
   assign acc_early = acc_int_q[TIME_W-1:FINE_W] - 1'b1;
 
   // Step adders, kept apart from the period adder
-  assign acc_stepped = add_split(acc_int_q, time_t'(step_val_q), 1'b0);
-  assign lead_stepped = add_split(acc_lead_q, time_t'(step_val_q), 1'b0);
-  assign vz_stepped = add_split(vz_int_q, time_t'(step_val_q), 1'b0);
-  assign early_stepped = coarse_t'(add_split(
-      {vz_early_q, vz_int_q[FINE_W-1:0]}, time_t'(step_val_q), 1'b0
+  assign acc_stepped = time_add_split(acc_int_q, time_t'(step_val_q));
+  assign lead_stepped = time_add_split(acc_lead_q, time_t'(step_val_q));
+  assign vz_stepped = time_add_split(vz_int_q, time_t'(step_val_q));
+  assign early_stepped = coarse_t'(time_add_split(
+      {vz_early_q, vz_int_q[FINE_W-1:0]}, time_t'(step_val_q)
   ) >> FINE_W);
-  assign zf_stepped = add_split(zf_last_q, time_t'(step_val_q), 1'b0);
-  assign last_stepped = add_split(last_int_q, time_t'(step_val_q), 1'b0);
+  assign zf_stepped = time_add_split(zf_last_q, time_t'(step_val_q));
+  assign last_stepped = time_add_split(last_int_q, time_t'(step_val_q));
 
   // ===========================================================================
   // Sequencer
