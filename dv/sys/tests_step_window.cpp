@@ -145,6 +145,19 @@ bool expect_read(const char* who, const TimedAccess* a, const char* name, int64_
   return true;
 }
 
+// The model's PHASE_ERR and ARRIVAL after a step against the timestamps
+void check_model_step(const BlockModel& m, size_t i, const char* step, int32_t e_full, int64_t arrival) {
+  uint32_t model_err = 0, model_arr = 0, mask = 0;
+  m.expected_read(reg::kPhaseErr, model_err, mask);
+  m.expected_read(reg::kArrival, model_arr, mask);
+  CHECK(static_cast<int32_t>(model_err) == e_full,
+        "module %zu: model PHASE_ERR %d after the %s, the timestamps give %d", i,
+        static_cast<int32_t>(model_err), step, e_full);
+  CHECK(static_cast<int32_t>(model_arr) == arrival,
+        "module %zu: model ARRIVAL %d after the %s, c_f + e_last gives %lld", i,
+        static_cast<int32_t>(model_arr), step, static_cast<long long>(arrival));
+}
+
 // =============================================================================
 // Frame after the frequency step at the latency of module 4
 // =============================================================================
@@ -240,15 +253,7 @@ void step_kept_window(Env& env) {
     e2[i] = static_cast<int32_t>(static_cast<uint32_t>(c.ts[2] - c.ts[0] - 2 * int64_t{kFrameM} * p_nom));
     e3[i] = static_cast<int32_t>(
         static_cast<uint32_t>((c.ts[3] - cf3[i]) - (c.ts[2] - cf2[i]) - int64_t{kFrameM} * p_nom));
-    uint32_t model_err = 0, model_arr = 0, mask = 0;
-    m.expected_read(reg::kPhaseErr, model_err, mask);
-    m.expected_read(reg::kArrival, model_arr, mask);
-    CHECK(static_cast<int32_t>(model_err) == e2[i],
-          "module %zu: model PHASE_ERR %d after the frequency step, the timestamps give %d", i,
-          static_cast<int32_t>(model_err), e2[i]);
-    CHECK(static_cast<int32_t>(model_arr) == cf2[i],
-          "module %zu: model ARRIVAL %d after the frequency step, c_f + e_last gives %lld", i,
-          static_cast<int32_t>(model_arr), static_cast<long long>(cf2[i]));
+    check_model_step(m, i, "frequency step", e2[i], cf2[i]);
     CHECK(e3[i] != e2[i] && cf3[i] != cf2[i],
           "module %zu: the case needs a re-step whose e_full and A differ from the frequency step's", i);
   }
@@ -282,15 +287,7 @@ void step_kept_window(Env& env) {
     const std::map<unsigned, int> steps = model_steps(m);
     CHECK(w3 && w3->outcome == 0 && steps.count(c.seq(3)) && steps.at(c.seq(3)) == kReStep,
           "module %zu: the model did not accept frame 3 in its window with a re-step", i);
-    uint32_t model_err = 0, model_arr = 0, mask = 0;
-    m.expected_read(reg::kPhaseErr, model_err, mask);
-    m.expected_read(reg::kArrival, model_arr, mask);
-    CHECK(static_cast<int32_t>(model_err) == e3[i],
-          "module %zu: model PHASE_ERR %d after the re-step, the timestamps give %d", i,
-          static_cast<int32_t>(model_err), e3[i]);
-    CHECK(static_cast<int32_t>(model_arr) == cf3[i],
-          "module %zu: model ARRIVAL %d after the re-step, c_f + e_last gives %lld", i,
-          static_cast<int32_t>(model_arr), static_cast<long long>(cf3[i]));
+    check_model_step(m, i, "re-step", e3[i], cf3[i]);
     env.write(*c.b.dut, reg::kEvent, 0x3FFFF);
   }
 
