@@ -166,7 +166,10 @@ chain targets below are missed.
   the RTL reads the new N about 160 cycles after the report and the model
   only at the next boundary. The model also spaces catch-up records exactly
   8 cycles apart, where the specification says at least 8, and leaves ACTIVE
-  unchecked over a catch-up of two or more periods.
+  unchecked over a catch-up of two or more periods. After every step it
+  leaves STATUS.SEQ and PERIOD_IDX unchecked from S − 2 to S + 5, and after a
+  step with a catch-up until its last record has shown, although section 5.4
+  gives the cycle from which STATUS.SEQ reads the new value.
 - The soak tests and the link tests found four faults of the RTL, now fixed:
   a pending phase-count command that stayed pending for ever across OFF, a
   phase started by a re-spread that could lose its first valley, a window
