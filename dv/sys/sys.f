@@ -26,6 +26,7 @@ tests_period.cpp
 tests_cal_timing.cpp
 tests_corners.cpp
 tests_step_window.cpp
+tests_chain_end.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp
