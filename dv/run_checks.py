@@ -38,7 +38,8 @@ SYS_SIDE_BUILDS = {(1, 4): ["lock_cold_m16", "pulses", "cal_sweep",
                             "respread_8_3", "respread_3_8", "respread_2_16_15",
                             "respread_period", "cmd_holdover", "range_pulses_100k",
                             "range_pulses_2m", "sawtooth_start", "pnom_shrink_off",
-                            "base_write_running"]}
+                            "base_write_running", "chain_end 1 2 3 4 5 6 7 8 9 10",
+                            "chain_end_late 1 2 3 4"]}
 UNIT_SIDE_COMBOS = [(1, 4), (8, 6)]
 PROOF_TIMEOUT = 1500
 
