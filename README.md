@@ -98,6 +98,7 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 | Whole-chain cold start, four modules, M = 8, seeds 1 to 3 | under 200 periods | 116 periods at every seed | sys/chain_4_m8 |
 | Carrier-zero error of module 4, M = 16, 4,000 periods from its lock, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 96 / 212 / 248 ps RMS, 292 / 554 / 423 ps peak | sys/chain_4_m16 |
 | Carrier-zero error of module 4, M = 8, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 153 / 103 / 104 ps RMS, 813 / 227 / 359 ps peak | sys/chain_4_m8 |
+| One module fed as module 4 of a four-hop chain, 2 MHz, M = 16, 400 ps RMS edge jitter, latency 2,870 to 2,910 cycles (seeds 1 to 10) or 3,400 to 3,480 cycles (seeds 1 to 4) | lock under 200 periods, 250 ps RMS, 1 ns peak over 4,000 periods | lock after 150 to 152 periods; 76 to 289 ps RMS and 255 to 1,486 ps peak, missed at four of 14 seeds at either build (see known issues) | sys/chain_end, sys/chain_end_late |
 | Carrier-zero error, first 4,000 periods after lock, one module, seeds 1 to 5 | 250 ps RMS, 1 ns peak | 55 to 91 ps RMS, 244 to 506 ps peak | sys/track_from_lock |
 | Eight modules, 32 phases | every module locked, carriers at g·T/32, 1 ns peak | locked by 180 periods, sequences agree, valleys in order, 1,068 to 1,376 ps worst valley error at six modules (missed, see known issues) | sys/chain_8 |
 | Frames reported after the next local boundary, four modules at M = 8 and 1.2 MHz (module 4 reports 646 cycles after it) | every boundary after a step gets its window (section 6.3) | 15 of 15 windows after steps accepted, every module's registers equal to the model's after each window, lock after 68 to 116 periods | sys/step_window_chain |
@@ -175,6 +176,13 @@ chain targets below are missed.
   phase started by a re-spread that could lose its first valley, a window
   held past its end by a frame already in decode, and a forwarded frame that
   could carry CORR_VALID with the old hop delay.
+- One module fed as module 4 of a four-hop chain at 2 MHz and M = 16 misses
+  the tracking targets at chain_end seeds 3 and 5 and chain_end_late seeds 2
+  and 3, at the shipped build and at NPH = 8, FINE_W = 6 (1,072 to 1,516 ps
+  peak, up to 290 ps RMS). These modules lock 29 to 40 ppm off, the
+  frequency error that the two-frame frequency step and the acquire updates
+  leave at lock, and their carriers drift past 1 ns before the hand-over
+  removes it.
 - At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,205 ps
   peak against 1 ns, at 185 ps RMS (1,075 ps with the lock gains of the
   previous release). Its frequency step is off by about 53 ppm, a draw of
