@@ -342,12 +342,12 @@ does and where it goes.
      - CTRL.EN set: ACQUIRE
    * - ACQUIRE
      - always on
-     - phase step on the first frame, frequency step on the next, then
-       acquire gains and re-steps (section 5.3)
+     - phase step on the first frame, frequency step on the third, then
+       acquire steps and re-steps (section 5.3)
      - forced off
      - LOCK_COUNT consecutive updates with CORR_VALID and
-       \|e\| < LOCK_THRESH: TRACK, locked. HOLDOVER_LIMIT consecutive misses:
-       LOS
+       \|e\| < LOCK_THRESH, the last at fit index 3·LOCK_COUNT or later:
+       TRACK, locked. HOLDOVER_LIMIT consecutive misses: LOS
    * - TRACK
      - windowed
      - hand-over gains for 32 updates after lock, then track gains
@@ -495,53 +495,67 @@ reported, whatever its distance, and the local sequence counter takes the
 frame's sequence for that boundary. After the step, windows run as
 in TRACK with the receiver held on.
 
-The frame accepted in the first window after that phase step only sets A, and
-the servo holds P = P_NOM + I. The frame accepted in the second window takes
-the frequency step (section 6.3). Its phase error e_full less e_last (defined
-below) is the drift D of two frames, so the step adds D/(2M) to I and moves
-the phase by D. Two frames halve the error that timestamp noise leaves in I.
-If either window misses instead, the block waits for a step again, and the
-next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED is set by this
-frequency step, and calibration of the hop below starts with it (section
-12.3). FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section
-7.2), and the first calibration run starts in that cycle. The frame accepted in
-the first window after a frequency step takes a re-step, which removes the
-drift that the old period word still adds before the new one applies, d·D/(2M)
-in the model of section 6.2. When that window
-misses, the re-step is dropped and the next accepted frame follows the rules
-below.
+The frames after the phase step form a least-squares fit of phase and
+frequency. The fit index j is 1 for the frame of the phase step and advances
+by one at every later window in ACQUIRE, whatever its outcome. The frame
+accepted in the window with j = 2 only sets A, and the servo holds
+P = P_NOM + I. The frame accepted with j = 3 takes the frequency step
+(section 6.3). Its phase error e_full is the drift D of two frames, so the
+step adds D/(2M) to I and moves the phase by D. If either window misses
+instead, the block waits for a step again, and the next CRC-valid SYNC frame
+takes a new phase step with j = 1. FREQ_SETTLED is set by this frequency
+step, and calibration of the hop below starts with it (section 12.3).
+FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section 7.2), and
+the first calibration run starts in that cycle.
 
-Every later accepted frame in ACQUIRE drives the loop with the acquire gains,
-whether CORR_VALID is set or not, because a correction that lacks a hop delay
-is a constant that shifts the phase but not the frequency. The frame takes a
-re-step instead, when its CORR_VALID differs from that of the frame that took
-the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step has no loop
-update and moves the carrier by e_full − e_last only, where e_last is the
-e_full of the last loop update (0 when a phase step came after it), so the
-loop keeps its own phase error and the frequency error that this error
-carries. A frequency step leaves e_last unchanged. A frame that meets the
-threshold right after a re-step on the threshold takes a frequency step
-instead, because an error that returns in the next frame is a frequency error
-and not a jump of the correction. Its D is the drift of one frame, so it
-removes half of that frequency error. A re-step on the threshold and the
-frequency step that follows one are acquire updates that the servo turns into
-steps; the other steps are decided with the window. The threshold rule takes
-out a correction that changes by a hop delay while CORR_VALID stays clear,
-which happens when the hop above an upstream module completes its calibration
-before the hops below it. A small change of the correction stays below the
-threshold and is removed by the loop.
+Every later accepted frame in ACQUIRE takes an acquire step, whether
+CORR_VALID is set or not, because a correction that lacks a hop delay is a
+constant that shifts the phase but not the frequency. An acquire step adds
+b_j·e/M to I and moves the phase by a_j·e, where a_j and b_j are the weights
+of the newest frame in the least-squares line through the frames at j = 1 and
+j = 3 to j, for the phase at j and for its slope per frame. With N = j − 1
+frames at positions x_i, mean x̄ and S_xx = Σ(x_i − x̄)²:
 
-Only updates of frames with CORR_VALID set count toward LOCK_COUNT, and a
-step, a re-step, a miss and an update with \|e\| ≥ LOCK_THRESH restart the
-count. Lock is taken when the count after a counting update is LOCK_COUNT or
-more. A LOCK_COUNT written below the count therefore locks at the next
-counting update, and the count never exceeds 15.
+.. code-block:: text
 
-The update that completes the lock uses the gains of hand-over update 0,
-KP_ACQ and KI_ACQ each divided by 2. That is the update of a frame with
-CORR_VALID set and \|e\| < LOCK_THRESH, taken while the count before the
-update is LOCK_COUNT − 1 or more. Every other update in ACQUIRE uses the
-whole acquire gains.
+   a_j = 1/N + (j − x̄)² / S_xx
+   b_j = (j − x̄) / S_xx
+
+The frequency step is the case j = 3, where a_3 = 1 and b_3 = 1/2. Because
+every acquire step moves the carrier to the fitted line, the next frame's
+e_full is the error of the line's prediction, and the steps together place
+the carrier where a fit over all frames of the acquisition would. The
+frequency step and every acquire step also move the phase by the drift that
+the old period word adds before the new one applies, and by the change of c_f
+that the new y makes, so neither shows up in the next frame (section 6.3).
+The gains stop falling at j = 48, and a window that misses advances j without
+a frame in the fit.
+
+The frame takes a re-step instead, when its CORR_VALID differs from that of
+the frame that took the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A
+re-step moves the carrier by e_full and leaves I unchanged, so the fit keeps
+its frequency and starts its phase again. A frame that meets the threshold
+right after a re-step on the threshold takes a frequency step instead,
+because an error that returns in the next frame is a frequency error and not
+a jump of the correction. Its D is its e_full, the drift of one frame, so it
+removes half of that frequency error. Acquire steps, re-steps on the threshold
+and the frequency step that follows one are acquire updates that the servo
+turns into steps; the other steps are decided with the window. The threshold
+rule takes out a correction that changes by a hop delay while CORR_VALID
+stays clear, which happens when the hop above an upstream module completes
+its calibration before the hops below it. A small change of the correction,
+such as the one that an upstream frequency step makes in the residence it
+converts, stays below the threshold and is taken into the fit.
+
+Only acquire steps of frames with CORR_VALID set count toward LOCK_COUNT, and
+a phase step, a re-step, a frequency step, a miss and an acquire step with
+\|e\| ≥ LOCK_THRESH restart the count. The count never exceeds 15. Lock is
+taken on the frame of a counting update that finds the count at LOCK_COUNT − 1
+or more and j at 3·LOCK_COUNT or more. That frame is not a step. It is the
+update that completes the lock, with the gains of hand-over update 0, KP_ACQ
+and KI_ACQ each divided by 2 (section 6.1). A LOCK_COUNT written below the
+count therefore locks at the next counting update once j has reached three
+times its value.
 
 The hand-over index h counts the updates after lock, in TRACK and in
 HOLDOVER, and is cleared only on the move from ACQUIRE to TRACK. A window
@@ -560,28 +574,26 @@ listed below, and every later update uses the track gains (section 6.1).
    16 .. 31    4            16
    ==========  ===========  ===========
 
-The frequency step measures the drift of two frames from two timestamps, so
-the frequency error that it leaves grows with the timestamp noise, and the few
-acquire updates before lock remove only part of it. A lock count of a few
-frames cannot tell that error from the noise of the phase error. The update
-that completes a lock halves its gains, so it copies half of its timestamp
-noise into the phase instead of nearly all of it where M + n lies just below a
-power of two (section 6.2). Only that update is reduced, because it cannot
-repeat. Reduced gains on every counting update would alternate with whole
-gains after each restart of the count, and at a large LOCK_COUNT that pattern
-can hold \|e\| near LOCK_THRESH without ever locking. The hand-over then goes
-on for 32 frames. Its integral gain halves each time h doubles from 4, and its
-proportional gain falls more slowly, as in a least-squares fit of phase and
-frequency over a growing span, so the loop stays damped while its gains step
-down. The track gains alone would take some 40 frames to remove the error left
-at lock. The error shows most at long frames, such as M = 221 at 2 MHz, where
-a frame lasts 110 µs.
+The fit over 3·LOCK_COUNT frames sets the error that is left at lock. At the
+end of a four-hop chain, where the timestamp noise is about 400 ps RMS, a fit
+of two frames would leave y within about 35 ppm RMS at 2 MHz and M = 16, and a
+loop with fixed gains removes only part of that before a lock count of a few
+frames is met, so the carrier drifts after lock. With j = 12 at lock the
+carrier lies within about 0.6 times the timestamp noise of the master, and
+its frequency within about 0.08 of that noise per frame. The update that
+completes a lock halves its gains, so it copies half of its timestamp noise
+into the phase. The hand-over then goes on for 32 frames. Its integral gain
+halves each time h doubles from 4, and its proportional gain falls more
+slowly, as in a least-squares fit of phase and frequency over a growing span,
+so the loop stays damped while its gains step down. The track gains alone
+would take some 40 frames to remove an error left at lock.
 
 FREQ_SETTLED is cleared when a phase step is taken from ACQUIRE before the
 step or from LOS, and on entry to LOS or OFF. A re-step leaves it unchanged.
-The frequency step leaves y within about 18 ppm RMS at the end of a four-hop
-chain at M = 16 (two timestamps of 400 ps RMS over two frames), which is
-accurate enough for the turnaround of a hop calibration (section 12.4).
+The frequency step leaves y within about 35 ppm RMS at the end of a four-hop
+chain at 2 MHz and M = 16 (two timestamps of 400 ps RMS over two frames of
+8 µs), which is accurate enough for the turnaround of a hop calibration
+(section 12.4).
 
 After a write in cycle a that clears CTRL.EN, FREQ_SETTLED reads 0 from cycle
 a + 2, and INTEG and FREQ_EST read 0 from cycle a + 3. A frame forwarded or a
@@ -599,8 +611,8 @@ frame boundaries passed since the latched boundary. The expected sequences of
 windows already queued move by the same amount. The same rule sets the
 counter when a step is taken, and STATUS.SEQ then reads the new value from
 cycle S + 3 of the step (section 7.2). An acquire update that the servo turns
-into a re-step or a frequency step (section 5.3) sets the counter as an update
-does, from cycle D + 2 of its decision. Sequence jumps are not counted before
+into a step (section 5.3) sets the counter as an update does, from cycle D + 2
+of its decision. Sequence jumps are not counted before
 the first step, and after it they drop a pending command in every state.
 
 6 Servo
@@ -649,12 +661,34 @@ The acquire gains apply in ACQUIRE and in the hand-over updates of section
 gain normalization of section 6.2. In hand-over update h, c_p = 1 +
 floor(h/16) and c_i = 1 + s, where s is the bit length of floor(h/4). The
 update that completes a lock has c_p = c_i = 1, the values of h = 0. Both are
-0 otherwise. The frequency step runs steps 1 to 9 with e = e_full − e_last
-saturated to 18 bits, KI.MANT = R(M) = round(2^(17 + L_M) / M), S_i = 18 + L_M
-and term_p = 0, where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so
-grows by e/(2M) within one part in 2^17, and P becomes P_NOM + I. R(M) lies in
-2^17 .. 2^18 − 1 and is a constant table over M. A phase step and a re-step
-run steps 1 to 3 only. No step loads the capture registers. A window without
+0 otherwise.
+
+The frequency step and the acquire step of fit index j (section 5.3) run
+steps 1 to 4 of the table above and then the steps listed below. L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256), and R(M) =
+round(2^(17 + L_M) / M) lies in 2^17 .. 2^18 − 1 and is a constant table over
+M. B_j = round(2^17·b_j) and A_j = round(2^16·a_j) come from a constant table
+over j = 3 .. 48, with j above 48 taken as 48, and the frequency step uses
+B_3 = 2^16 whatever its j. n is the valley count of section 6.2. I so grows by
+e·b_j/M within one part in 2^16, and P becomes P_NOM + I.
+
+.. table:: Step arithmetic
+
+   ====  ====================================================================
+   Step  Operation
+   ====  ====================================================================
+   5s    g = (B_j · R(M)) >> 16
+   6s    I' = clamp(I + ((g · e) shifted left by 24 − 18 − L_M), −I_MAX,
+         +I_MAX), with the product saturated to 48 bits as in step 5
+   7s    P = P_NOM + I', clamped as in step 8, and y' from I' as in step 9
+   8s    v = ((n · sat18((I' − I) >>> 16)) >>> 8), in fine steps
+   9s    c_f' = c_f of steps 1 and 2 computed with y' in place of y
+   10s   u = e_full for the frequency step, otherwise
+         (A_j · e + 2^15) >>> 16
+   11s   step = u + v − (c_f' − c_f), in fine steps
+   ====  ====================================================================
+
+A phase step and a re-step run steps 1 to 3 only. No step loads the capture
+registers. A window without
 update in TRACK or HOLDOVER sets P = P_NOM + I and leaves I and y unchanged,
 and so does a miss in ACQUIRE after the step. The
 phase error e_full is published in PHASE_ERR at every update and at every
@@ -680,7 +714,8 @@ completes a lock is an update in ACQUIRE.
    =================================  ============================
    Job                                Word written at the end of
    =================================  ============================
-   Update in ACQUIRE, frequency step  cycle D + 18
+   Update in ACQUIRE                  cycle D + 18
+   Frequency step, acquire step       cycle D + XX_STAGE
    Update in TRACK or HOLDOVER        cycle D + 17
    Hold, P = P_NOM + I                cycle D + 4
    Phase step, re-step                never, the word is unchanged
@@ -757,21 +792,20 @@ The row for M = 9 is 2 MHz with a frame reported up to one frame late, and the
 last row is the worst case of the range, M = 1 at 100 kHz with the frame
 reported after the next boundary. Over the whole range the largest acquire
 pole is 0.962, computed for T_cycles from 240 to 4,800 in steps of 16 with
-every M up to 40 and M = 48, 64, 128 and 256. The update that follows a re-
-step sees only the drift of one frame, and the frequency step removes the
-frequency error of the first two frames in one update, so the acquire loop
-starts from errors of a few fine steps.
+every M up to 40 and M = 48, 64, 128 and 256. Before lock the acquisition is
+made of steps (section 5.3), so the acquire gains drive only the update that
+completes a lock and the hand-over that follows it.
 
 6.3 Phase step
 --------------
 
 The step is computed from the full 32-bit e_full of steps 1 to 3, never from
 the saturated e. The reference carrier and every time derived from it move by
-e_full fine steps and the fraction of Z is kept, or by e_full − e_last for a
-re-step and a frequency step (section 5.3). A phase step and a re-step leave
-I, P and y unchanged. The frequency step also stages the I, P and y of section
-6.1, which the time base takes at its next reference commit point as any other
-update.
+e_full fine steps and the fraction of Z is kept. A frequency step and an
+acquire step move them by the step of section 6.1 instead. A phase step and a
+re-step leave I, P and y unchanged. A frequency step and an acquire step also
+stage the I, P and y of section 6.1, which the time base takes at its next
+reference commit point as any other update.
 A negative step can leave the commit point of the next valley in the past. The
 time base then passes one period per reference record (section 7.2), starting
 with the record in S + 4 (S + 13 when the committed period is sent again),
@@ -780,16 +814,16 @@ periods produce no gate edges. They are reported like other periods, so a
 boundary passed in the catch-up gets its window, because its frame is still to
 come. This happens when a frame is
 reported after the next local boundary at the end of a long chain. The
-arrival offset A becomes c_f, or c_f + e_last after a re-step or a frequency
-step, which is the old A minus the step. A phase step taken from step mode is
+arrival offset A becomes the frame's ts − Zf less the step, which is c_f after
+a phase step and a re-step. A phase step taken from step mode is
 decided in cycle R + 2 of the report R (section 6.1). A read of PHASE_ERR
 returns its e_full from cycle R + 9 on, and a read of ARRIVAL the new A from
 cycle R + 11 on. Windows are started after the step, from times that include
 it. Every local frame boundary after the stepping frame's boundary (the
 boundary of its window, or for a phase step from step mode the boundary that
 the step is referred to) gets one window, and no boundary at or before it gets
-one. After a re-step, a frequency step or an acquire update that the servo
-turns into a step, a boundary whose window had not started at the step
+one. After a re-step, a frequency step, an acquire step or any other acquire
+update that the servo turns into a step, a boundary whose window had not started at the step
 keeps it with its time moved by the step, so its prediction is unchanged in
 absolute time, and the first such window is started in cycle S + 3. A boundary
 that passed between the report and the step gets its window with its moved
@@ -800,7 +834,7 @@ before its record, which can be before the cycle that holds its valley. After
 any step, the committed period sent again in S + 13 shows from that cycle or
 from the cycle that holds its valley, whichever is later.
 
-For a re-step and a frequency step, a read of PHASE_ERR returns the frame's
+For a re-step, a frequency step and an acquire step, a read of PHASE_ERR returns the frame's
 e_full from cycle S on, and a read of ARRIVAL the new A from cycle S + 2 on
 (section 7.2). Until then ARRIVAL keeps the A of the frame before, except
 after an acquire update that the servo turns into a step (section 5.3), for
@@ -847,10 +881,12 @@ offsets of period k + 1. The time base hands each commit point to the
 planner as a reference record, 4 cycles after the cycle that the commit point
 ends, and keeps at least 8 cycles between two records.
 
-A phase step, a re-step and a frequency step (section 6.3) also send records
+A phase step, a re-step, a frequency step and an acquire step (section 6.3)
+also send records
 without a commit point. The time base takes the step in cycle S, which is
-R + 9 for a phase step, R + 11 for a re-step and R + 22 for a frequency step,
-where R is the cycle in which the frame is reported. In cycle S + 4 it sends
+R + 9 for a phase step, R + 11 for a re-step and R + XX_STEP for a frequency
+step and an acquire step, where R is the cycle in which the frame is
+reported. In cycle S + 4 it sends
 the record of the period in progress with its moved times. When the commit
 point of the next valley ended in cycle S − 2 or earlier, at its time before
 the step, it then sends that committed period again with its moved times, in
@@ -935,11 +971,11 @@ the records that follow before the boundary passes, whatever STATUS.N reads
 then. Without such a change every record takes STATUS.N. A command armed after
 that record still applies its N at the boundary (section 8.3), and plans take
 it from the first record after the boundary. The records that a phase step, a
-re-step or a frequency step sends make plans in the same way. STATUS.N reads
+re-step, a frequency step or an acquire step sends make plans in the same way. STATUS.N reads
 the active count of an accepted frame, which N takes at once in ACQUIRE, from
 cycle R + 9, where R is the cycle in which the frame is reported, and
 CMD_STATUS shows the frame's command from the same cycle. For a frame that
-takes a phase step, a re-step or a frequency step, that cycle is S + 7, where
+takes a phase step, a re-step, a frequency step or an acquire step, that cycle is S + 7, where
 S is the cycle of the step (section 7.2). A count taken after a record applies
 from the next plan. The plan runs phase i when g < N for that N, except that
 in a re-spread an added phase runs only from the period k_a + D in which it
