@@ -346,7 +346,7 @@ does and where it goes.
        acquire steps and re-steps (section 5.3)
      - forced off
      - LOCK_COUNT consecutive updates with CORR_VALID and
-       \|e\| < LOCK_THRESH, the last at fit index 3·LOCK_COUNT or later:
+       \|e\| < LOCK_THRESH, the last at fit index 2·LOCK_COUNT + 3 or later:
        TRACK, locked. HOLDOVER_LIMIT consecutive misses: LOS
    * - TRACK
      - windowed
@@ -551,11 +551,11 @@ Only acquire steps of frames with CORR_VALID set count toward LOCK_COUNT, and
 a phase step, a re-step, a frequency step, a miss and an acquire step with
 \|e\| ≥ LOCK_THRESH restart the count. The count never exceeds 15. Lock is
 taken on the frame of a counting update that finds the count at LOCK_COUNT − 1
-or more and j at 3·LOCK_COUNT or more. That frame is not a step. It is the
+or more and j at 2·LOCK_COUNT + 3 or more. That frame is not a step. It is the
 update that completes the lock, with the gains of hand-over update 0, KP_ACQ
 and KI_ACQ each divided by 2 (section 6.1). A LOCK_COUNT written below the
-count therefore locks at the next counting update once j has reached three
-times its value.
+count therefore locks at the next counting update once j has reached
+2·LOCK_COUNT + 3.
 
 The hand-over index h counts the updates after lock, in TRACK and in
 HOLDOVER, and is cleared only on the move from ACQUIRE to TRACK. A window
@@ -574,13 +574,15 @@ listed below, and every later update uses the track gains (section 6.1).
    16 .. 31    4            16
    ==========  ===========  ===========
 
-The fit over 3·LOCK_COUNT frames sets the error that is left at lock. At the
+The fit over 2·LOCK_COUNT + 3 frames sets the error that is left at lock. At the
 end of a four-hop chain, where the timestamp noise is about 400 ps RMS, a fit
 of two frames would leave y within about 35 ppm RMS at 2 MHz and M = 16, and a
 loop with fixed gains removes only part of that before a lock count of a few
-frames is met, so the carrier drifts after lock. With j = 12 at lock the
-carrier lies within about 0.6 times the timestamp noise of the master, and
-its frequency within about 0.08 of that noise per frame. The update that
+frames is met, so the carrier drifts after lock. With the reset LOCK_COUNT
+the fit runs to j = 11, where the carrier lies within about 0.57 times the
+timestamp noise of the master and its frequency within about 0.1 of that
+noise per frame (RMS). At M = 16 the fit then ends 160 periods after the
+phase step. The update that
 completes a lock halves its gains, so it copies half of its timestamp noise
 into the phase. The hand-over then goes on for 32 frames. Its integral gain
 halves each time h doubles from 4, and its proportional gain falls more
