@@ -346,7 +346,7 @@ does and where it goes.
        acquire steps and re-steps (section 5.3)
      - forced off
      - LOCK_COUNT consecutive updates with CORR_VALID and
-       \|e\| < LOCK_THRESH, the last at fit index 2·LOCK_COUNT + 3 or later:
+       \|e\| < LOCK_THRESH, the last at fit index FIT_MIN = 11 or later:
        TRACK, locked. HOLDOVER_LIMIT consecutive misses: LOS
    * - TRACK
      - windowed
@@ -472,7 +472,9 @@ in fine steps. When this rule is broken the receiver is enabled as soon as
 the prediction is known.
 
 A step never moves a window in absolute time. It moves the reference carrier
-by its step value and sets A to the old A minus that value, so every later
+by its step value and sets A to the old A minus that value, where the old A
+of an acquire update that the servo turns into a step is the one that its
+frame set (section 6.3), so every later
 prediction Zf(s) + A is where it would have been without the step. A phase
 step or re-step leaves P unchanged, and the frequency step changes it only
 from the commit point after the step, so the frame after any step is off its
@@ -497,16 +499,17 @@ in TRACK with the receiver held on.
 
 The frames after the phase step form a least-squares fit of phase and
 frequency. The fit index j is 1 for the frame of the phase step and advances
-by one at every later window in ACQUIRE, whatever its outcome. The frame
-accepted in the window with j = 2 only sets A, and the servo holds
+by one at every later window in ACQUIRE, whatever its outcome, up to 63. The
+frame accepted in the window with j = 2 only sets A, and the servo holds
 P = P_NOM + I. The frame accepted with j = 3 takes the frequency step
 (section 6.3). Its phase error e_full is the drift D of two frames, so the
 step adds D/(2M) to I and moves the phase by D. If either window misses
-instead, the block waits for a step again, and the next CRC-valid SYNC frame
-takes a new phase step with j = 1. FREQ_SETTLED is set by this frequency
-step, and calibration of the hop below starts with it (section 12.3).
-FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section 7.2), and
-the first calibration run starts in that cycle.
+instead, or its frame's correction differs from that of the frame before by
+LOCK_THRESH or more (below), the block waits for a step again, and the next
+CRC-valid SYNC frame takes a new phase step with j = 1. FREQ_SETTLED is set by
+this frequency step, and calibration of the hop below starts with it (section
+12.3). FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section
+7.2), and the first calibration run starts in that cycle.
 
 Every later accepted frame in ACQUIRE takes an acquire step, whether
 CORR_VALID is set or not, because a correction that lacks a hop delay is a
@@ -524,38 +527,42 @@ frames at positions x_i, mean x̄ and S_xx = Σ(x_i − x̄)²:
 The frequency step is the case j = 3, where a_3 = 1 and b_3 = 1/2. Because
 every acquire step moves the carrier to the fitted line, the next frame's
 e_full is the error of the line's prediction, and the steps together place
-the carrier where a fit over all frames of the acquisition would. The
-frequency step and every acquire step also move the phase by the drift that
-the old period word adds before the new one applies, and by the change of c_f
-that the new y makes, so neither shows up in the next frame (section 6.3).
-The gains stop falling at j = 48, and a window that misses advances j without
-a frame in the fit.
+the carrier where a fit over the frames of the acquisition would. This holds
+when every window from j = 3 on takes its frame. A window that misses
+advances j without a frame in the fit, and the later gains are then a little
+too small. The gains stop falling at j = 48. The frequency step and every
+acquire step also move the phase by the drift that the old period word adds
+before the new one applies, and by the change of c_f that the new y makes,
+and the frame after the step is corrected for a drift that its boundary has
+not yet seen, so none of these shows up as phase error (section 6.1).
 
 The frame takes a re-step instead, when its CORR_VALID differs from that of
-the frame that took the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A
-re-step moves the carrier by e_full and leaves I unchanged, so the fit keeps
-its frequency and starts its phase again. A frame that meets the threshold
-right after a re-step on the threshold takes a frequency step instead,
-because an error that returns in the next frame is a frequency error and not
-a jump of the correction. Its D is its e_full, the drift of one frame, so it
-removes half of that frequency error. Acquire steps, re-steps on the threshold
-and the frequency step that follows one are acquire updates that the servo
-turns into steps; the other steps are decided with the window. The threshold
-rule takes out a correction that changes by a hop delay while CORR_VALID
-stays clear, which happens when the hop above an upstream module completes
-its calibration before the hops below it. A small change of the correction,
-such as the one that an upstream frequency step makes in the residence it
-converts, stays below the threshold and is taken into the fit.
+the frame that took the last step, when its correction differs from that of
+the accepted frame before it by LOCK_THRESH or more (LOCK_THRESH·2^(7 −
+FINE_W) correction units), or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step
+moves the carrier by e_full and leaves I unchanged, so the fit keeps its
+frequency and starts its phase again. The correction rule takes out the
+change of the correction when the hop above an upstream module completes its
+calibration while CORR_VALID stays clear, however short the hop. A frame that
+meets the threshold on e_full right after a re-step on that threshold takes a
+frequency step instead, because an error that returns in the next frame is a
+frequency error. Its D is its e_full, the drift of one frame, so it removes
+half of that frequency error, and the fit starts again with j = 3 at that
+frame. Acquire steps, re-steps on either threshold and the frequency step
+that follows one are acquire updates that the servo turns into steps; the
+other steps are decided with the window. A change of the correction below
+LOCK_THRESH, such as the one that an upstream frequency step makes in the
+residence it converts, is taken into the fit.
 
 Only acquire steps of frames with CORR_VALID set count toward LOCK_COUNT, and
 a phase step, a re-step, a frequency step, a miss and an acquire step with
 \|e\| ≥ LOCK_THRESH restart the count. The count never exceeds 15. Lock is
 taken on the frame of a counting update that finds the count at LOCK_COUNT − 1
-or more and j at 2·LOCK_COUNT + 3 or more. That frame is not a step. It is the
+or more and j at FIT_MIN = 11 or more. That frame is not a step. It is the
 update that completes the lock, with the gains of hand-over update 0, KP_ACQ
 and KI_ACQ each divided by 2 (section 6.1). A LOCK_COUNT written below the
 count therefore locks at the next counting update once j has reached
-2·LOCK_COUNT + 3.
+FIT_MIN.
 
 The hand-over index h counts the updates after lock, in TRACK and in
 HOLDOVER, and is cleared only on the move from ACQUIRE to TRACK. A window
@@ -574,16 +581,17 @@ listed below, and every later update uses the track gains (section 6.1).
    16 .. 31    4            16
    ==========  ===========  ===========
 
-The fit over 2·LOCK_COUNT + 3 frames sets the error that is left at lock. At the
-end of a four-hop chain, where the timestamp noise is about 400 ps RMS, a fit
-of two frames would leave y within about 35 ppm RMS at 2 MHz and M = 16, and a
+The fit over FIT_MIN frames sets the error that is left at lock. At the end
+of a four-hop chain, where the timestamp noise is about 400 ps RMS, a fit of
+two frames would leave y within about 35 ppm RMS at 2 MHz and M = 16, and a
 loop with fixed gains removes only part of that before a lock count of a few
-frames is met, so the carrier drifts after lock. With the reset LOCK_COUNT
-the fit runs to j = 11, where the carrier lies within about 0.57 times the
-timestamp noise of the master and its frequency within about 0.1 of that
-noise per frame (RMS). At M = 16 the fit then ends 160 periods after the
-phase step. The update that
-completes a lock halves its gains, so it copies half of its timestamp noise
+frames is met, so the carrier drifts after lock. At j = 11 the fitted line
+lies within about 0.57 times the timestamp noise of the master and its slope
+within about 0.1 of that noise per frame (RMS). The noise of the acquire
+steps' e_full is the line's prediction error, 1.2 to 1.9 times the timestamp
+noise from j = 12 down to j = 4, which LOCK_THRESH must allow for (section
+16). At M = 16 the fit reaches FIT_MIN 160 periods after the phase step.
+The update that completes a lock halves its gains, so it copies half of its timestamp noise
 into the phase. The hand-over then goes on for 32 frames. Its integral gain
 halves each time h doubles from 4, and its proportional gain falls more
 slowly, as in a least-squares fit of phase and frequency over a growing span,
@@ -636,7 +644,8 @@ minus infinity unless stated.
    ====  ====================================================================
    1     c_loc = corr + (((corr >> 6) · y) >>> 22), in 2^-7 coarse steps
    2     c_f = c_loc >> (7 − FINE_W), in fine steps
-   3     e_full = (ts − c_f) − Zf, 32-bit signed
+   3     e_full = (ts − c_f) − Zf + carry, 32-bit signed, with the carry of
+         the step before (step 13s below, 0 otherwise)
    4     e = e_full saturated to 18 bits signed
    5     term_i = (KI.MANT · e) shifted left by 24 − S_i (right when
          negative), saturated to 48 bits signed, with
@@ -666,28 +675,43 @@ update that completes a lock has c_p = c_i = 1, the values of h = 0. Both are
 0 otherwise.
 
 The frequency step and the acquire step of fit index j (section 5.3) run
-steps 1 to 4 of the table above and then the steps listed below. L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256), and R(M) =
-round(2^(17 + L_M) / M) lies in 2^17 .. 2^18 − 1 and is a constant table over
-M. B_j = round(2^17·b_j) and A_j = round(2^16·a_j) come from a constant table
-over j = 3 .. 48, with j above 48 taken as 48, and the frequency step uses
-B_3 = 2^16 whatever its j. n is the valley count of section 6.2. I so grows by
-e·b_j/M within one part in 2^16, and P becomes P_NOM + I.
+steps 1 to 4 of the table above and then the steps listed below. L_M =
+ceil(log2 M) (0 for M = 1, 8 for M = 256), and R(M) = round(2^(17 + L_M) / M)
+lies in 2^17 .. 2^18 − 1 and is a constant table over M. A_j = round(2^17·a_j)
+and B_j = round(2^19·b_j) come from a constant table over j = 4 .. 48, with j
+above 48 taken as 48, and round(x) is floor(x + 1/2). An acquire step has
+\|e_full\| < 2·LOCK_THRESH, so its e equals e_full. I so grows by e/(2M) in a
+frequency step and by e·b_j/M in an acquire step, within the rounding of B_j.
 
 .. table:: Step arithmetic
 
    ====  ====================================================================
    Step  Operation
    ====  ====================================================================
-   5s    g = (B_j · R(M)) >> 16
-   6s    I' = clamp(I + ((g · e) shifted left by 24 − 18 − L_M), −I_MAX,
-         +I_MAX), with the product saturated to 48 bits as in step 5
+   5s    g = R(M) for a frequency step, g = (B_j · R(M)) >> 18 for an acquire
+         step
+   6s    I' = clamp(I + term, −I_MAX, +I_MAX), term = (g · e) shifted left by
+         24 − 18 − L_M (right when negative) and saturated to 48 bits signed,
+         as in step 5
    7s    P = P_NOM + I', clamped as in step 8, and y' from I' as in step 9
-   8s    v = ((n · sat18((I' − I) >>> 16)) >>> 8), in fine steps
-   9s    c_f' = c_f of steps 1 and 2 computed with y' in place of y
-   10s   u = e_full for the frequency step, otherwise
-         (A_j · e + 2^15) >>> 16
-   11s   step = u + v − (c_f' − c_f), in fine steps
+   8s    w = sat18((I' − I) >>> 16), the change of I in 2^-8 fine steps
+   9s    v = (d · w + 2^7) >>> 8, in fine steps
+   10s   c_f' = c_f of steps 1 and 2 computed with y' in place of y
+   11s   u = e_full for a frequency step, (A_j · e + 2^16) >>> 17 for an
+         acquire step
+   12s   step = u + v − (c_f' − c_f), in fine steps
+   13s   carry = ((d − M) · w + 2^7) >>> 8 when d > M, and 0 otherwise
    ====  ====================================================================
+
+d is the number of periods on the old word from the frame's boundary s to the
+valley from which the new word applies. It is n of section 6.2, plus one when
+the reference commit point of the first valley after cycle R, at its time
+before the step, is at or before the edge at which the word is written (the
+end of cycle D + XX_STAGE), so that this valley still takes the old word. The
+step moves every boundary after s by u + v − (c_f' − c_f). Boundary s + 1 ran
+only M periods on the old word, so when d > M it has moved d − M periods of
+the new drift too far. The carry corrects that: it is added to the e_full of
+the next window's frame in step 3, and every job clears it.
 
 A phase step and a re-step run steps 1 to 3 only. No step loads the capture
 registers. A window without
@@ -801,9 +825,9 @@ completes a lock and the hand-over that follows it.
 6.3 Phase step
 --------------
 
-The step is computed from the full 32-bit e_full of steps 1 to 3, never from
-the saturated e. The reference carrier and every time derived from it move by
-e_full fine steps and the fraction of Z is kept. A frequency step and an
+A phase step and a re-step are computed from the full 32-bit e_full of steps
+1 to 3, never from the saturated e. The reference carrier and every time
+derived from it move by e_full fine steps and the fraction of Z is kept. A frequency step and an
 acquire step move them by the step of section 6.1 instead. A phase step and a
 re-step leave I, P and y unchanged. A frequency step and an acquire step also
 stage the I, P and y of section 6.1, which the time base takes at its next
