@@ -556,13 +556,14 @@ residence it converts, is taken into the fit.
 
 Only acquire steps of frames with CORR_VALID set count toward LOCK_COUNT, and
 a phase step, a re-step, a frequency step, a miss and an acquire step with
-\|e\| ≥ LOCK_THRESH restart the count. The count never exceeds 15. Lock is
-taken on the frame of a counting update that finds the count at LOCK_COUNT − 1
-or more and j at FIT_MIN = 11 or more. That frame is not a step. It is the
-update that completes the lock, with the gains of hand-over update 0, KP_ACQ
-and KI_ACQ each divided by 2 (section 6.1). A LOCK_COUNT written below the
-count therefore locks at the next counting update once j has reached
-FIT_MIN.
+\|e\| ≥ LOCK_THRESH restart the count. An acquire step of a frame with
+CORR_VALID clear neither counts nor restarts it. The count never exceeds 15.
+Lock is taken on the frame of a counting update that finds the count at
+LOCK_COUNT − 1 or more and j at FIT_MIN = 11 or more. That frame is not a
+step. It is the update that completes the lock, with the gains of hand-over
+update 0, KP_ACQ and KI_ACQ each divided by 2 (section 6.1). A LOCK_COUNT
+written below the count therefore locks at the next counting update once j has
+reached FIT_MIN.
 
 The hand-over index h counts the updates after lock, in TRACK and in
 HOLDOVER, and is cleared only on the move from ACQUIRE to TRACK. A window
@@ -997,15 +998,16 @@ the records that follow before the boundary passes, whatever STATUS.N reads
 then. Without such a change every record takes STATUS.N. A command armed after
 that record still applies its N at the boundary (section 8.3), and plans take
 it from the first record after the boundary. The records that a phase step, a
-re-step, a frequency step or an acquire step sends make plans in the same way. STATUS.N reads
-the active count of an accepted frame, which N takes at once in ACQUIRE, from
-cycle R + 9, where R is the cycle in which the frame is reported, and
-CMD_STATUS shows the frame's command from the same cycle. For a frame that
-takes a phase step, a re-step, a frequency step or an acquire step, that cycle is S + 7, where
-S is the cycle of the step (section 7.2). A count taken after a record applies
-from the next plan. The plan runs phase i when g < N for that N, except that
-in a re-spread an added phase runs only from the period k_a + D in which it
-starts (section 8.3), while a shed phase leaves at k_a.
+re-step, a frequency step or an acquire step sends make plans in the same way.
+STATUS.N reads the active count of an accepted frame, which N takes at once in
+ACQUIRE, from cycle R + 9, where R is the cycle in which the frame is
+reported, and CMD_STATUS shows the frame's command from the same cycle. For a
+frame that takes a phase step, a re-step or a frequency step that the window
+decides, that cycle is S + 7, where S is the cycle of the step (section 7.2).
+A count taken after a record applies from the next plan. The plan runs phase i
+when g < N for that N, except that in a re-spread an added phase runs only
+from the period k_a + D in which it starts (section 8.3), while a shed phase
+leaves at k_a.
 
 A PHASE_CFG.BASE write changes g of every local phase from the next plan on,
 and k_w denotes the period of the first plan that takes the new BASE. A plan
