@@ -583,13 +583,10 @@ test that fails on the RTL before the fix.
        frequency step and through each re-step, while the few acquire
        updates before lock average little of it.
      - serious
-     - not fixed. Changes of the acquisition rules tried on the reference
-       model fed by the RTL chain (no re-step after the frequency step, and a
-       least-squares update over the first three timestamps) made other
-       seeds worse or moved the lock past 200 periods. A frequency fit over
-       every frame since the phase step is needed, which is a new
-       acquisition
-     - sys/chain_8, sys/chain_4_m8 (listed as known issues)
+     - the acquisition is a least-squares fit of phase and frequency made
+       of steps over every frame since the phase step, and lock waits
+       for FIT_MIN = 11 frames (sections 5.3 and 6.1)
+     - sys/chain_end, sys/chain_end_late, sys/chain_4_m8, sys/chain_8
 
 9 Planner change review
 =======================
@@ -715,3 +712,114 @@ The faults found are listed below, with the fix now in the specification.
      - the table names the hand-over gains (section 5.1)
      - none
 
+11 Acquisition fit review
+=========================
+
+The least-squares acquisition was read by one reviewer with only the
+requirements and the changed specification, who also ran a frame-level model
+of its rules. Its first form compensated the drift of the old period word by
+the valley count n, had no carry, took correction changes below
+2·LOCK_THRESH into the fit, and tied the fit length to LOCK_COUNT. The faults
+found are listed below, with the fix now in the specification.
+
+.. list-table:: Acquisition fit
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - A1
+     - M = 1, T = 3,900 cycles, frame reported between the reference commit
+       point of the next valley and that valley. The old word runs n + 1
+       periods but the step compensated n, so the carrier kept one period of
+       the frequency step's drift (25 fine steps) and the fit read it as
+       slope. Every run at M = 1, 100 kHz exceeded 1 ns.
+     - serious
+     - the step uses d, which counts the valley whose commit point falls at
+       or before the staged word (section 6.1)
+     - sys/fit_drift_late
+   * - A2
+     - A frame reported after the next boundary (d > M): the step moved
+       boundary s + 1 by d periods of the new drift, which it ran for M only,
+       so that frame's error was off by (d − M) periods of drift (2 ns at
+       M = 1, 100 kHz).
+     - serious
+     - the carry of step 13s is added to the next frame's error
+     - sys/fit_report_late
+   * - A3
+     - A short upstream hop (2 to 4 ns, below 2·LOCK_THRESH) completing its
+       calibration while CORR_VALID is clear changes the correction, and the
+       fit turned the jump into slope: 0.8 to 2.8 ns after lock.
+     - serious
+     - a change of the correction field by LOCK_THRESH or more takes a
+       re-step (section 5.3). Smaller changes, such as the residence change
+       of an upstream frequency step, stay in the fit
+     - sys/fit_short_hop
+   * - A4
+     - Two hops of 80 fine steps completing in consecutive frames: a
+       re-step, then a frequency step by the second hop, which left I wrong
+       by 40 fine steps per frame, and lock came after 111 to 244 frames.
+     - serious
+     - the correction rule re-steps both frames, and a threshold frequency
+       step starts the fit again with j = 3 (section 5.3)
+     - sys/fit_two_hops
+   * - A5
+     - A fit length of 3·LOCK_COUNT frames put lock from cold at 192 to 208
+       periods at M = 16, 2 MHz.
+     - serious
+     - the fit length is FIT_MIN = 11 frames whatever LOCK_COUNT, 160
+       periods after the phase step at M = 16 (section 5.3)
+     - sys/lock_cold_m16, sys/chain_end
+   * - A6
+     - LOCK_COUNT = 1 locked at j = 4 on a fit of three frames.
+     - serious
+     - as A5
+     - sys/fit_lock_count
+   * - A7
+     - M = 221 at 2 MHz with 400 ps RMS of timestamp noise: the 4,000
+       periods hold 18 frames, so the error at lock dominates the RMS, and
+       35 % of runs exceed 250 ps.
+     - minor
+     - none. The tracking target at M = 221 is met at one hop
+       (200 ps RMS of edge jitter), and FIT_MIN is not raised for long frames
+     - sys/range_m221_draws
+   * - A8
+     - The calibration term of section 12.4 assumes y within 10 ppm, but
+       SETTLED is set at the frequency step, where y is about 35 ppm RMS
+       off at the end of a four-hop chain at 2 MHz, M = 16.
+     - minor
+     - none. The frequency step is that of the previous acquisition, and
+       the error of the calibrated hop delays is measured by sys/cal_sweep
+     - sys/cal_sweep
+   * - A9
+     - The step cycle and the staging cycle of the new steps were not given.
+     - serious
+     - sections 6.1 and 7.2 give them
+     - unit/servo
+   * - A10
+     - The drift term rounded down twice, a bias of half to one fine step
+       per step.
+     - minor
+     - the term is rounded to nearest (step 9s)
+     - unit/servo
+   * - A11
+     - B_j held 17 bits, 1.4·10^-3 off at j = 48, against a stated one part
+       in 2^16.
+     - minor
+     - B_j holds 2^19·b_j, and the text states the rounding (section 6.1)
+     - unit/servo
+   * - A12
+     - The error of an acquire step is a prediction error, 1.2 to 1.9 times
+       the timestamp noise, which the LOCK_THRESH rule did not allow for.
+     - minor
+     - section 5.3 states the factor
+     - none
+   * - A13
+     - A window that misses leaves the later gains a little too small, which
+       the text did not say.
+     - minor
+     - section 5.3 says so
+     - none
