@@ -718,8 +718,7 @@ The faults found are listed below, with the fix now in the specification.
 The least-squares acquisition was read by one reviewer with only the
 requirements and the changed specification, who also ran a frame-level model
 of its rules. Its first form compensated the drift of the old period word by
-the valley count n, had no carry, took correction changes below
-2·LOCK_THRESH into the fit, and tied the fit length to LOCK_COUNT. The faults
+the valley count n, had no carry, and tied the fit length to LOCK_COUNT. The faults
 found are listed below, with the fix now in the specification.
 
 .. list-table:: Acquisition fit
@@ -754,17 +753,20 @@ found are listed below, with the fix now in the specification.
        calibration while CORR_VALID is clear changes the correction, and the
        fit turned the jump into slope: 0.8 to 2.8 ns after lock.
      - serious
-     - a change of the correction field by LOCK_THRESH or more takes a
-       re-step (section 5.3). Smaller changes, such as the residence change
-       of an upstream frequency step, stay in the fit
+     - not fixed. The correction field moves by up to a coarse cycle per
+       hop from frame to frame, because it compensates the launch of each
+       forwarded frame at a clock edge, so a rule on its change re-stepped
+       frames without any hop change and pushed the lock of the four-module
+       chain past 200 periods. Hops of 2·LOCK_THRESH or more are re-stepped
+       on e_full (section 5.3)
      - sys/fit_short_hop
    * - A4
      - Two hops of 80 fine steps completing in consecutive frames: a
        re-step, then a frequency step by the second hop, which left I wrong
        by 40 fine steps per frame, and lock came after 111 to 244 frames.
      - serious
-     - the correction rule re-steps both frames, and a threshold frequency
-       step starts the fit again with j = 3 (section 5.3)
+     - a threshold frequency step starts the fit again with j = 3, so its
+       gains grow back (section 5.3)
      - sys/fit_two_hops
    * - A5
      - A fit length of 3·LOCK_COUNT frames put lock from cold at 192 to 208

@@ -504,9 +504,8 @@ frame accepted in the window with j = 2 only sets A, and the servo holds
 P = P_NOM + I. The frame accepted with j = 3 takes the frequency step
 (section 6.3). Its phase error e_full is the drift D of two frames, so the
 step adds D/(2M) to I and moves the phase by D. If either window misses
-instead, or its frame's correction differs from that of the frame before by
-LOCK_THRESH or more (below), the block waits for a step again, and the next
-CRC-valid SYNC frame takes a new phase step with j = 1. FREQ_SETTLED is set by
+instead, the block waits for a step again, and the next CRC-valid SYNC frame
+takes a new phase step with j = 1. FREQ_SETTLED is set by
 this frequency step, and calibration of the hop below starts with it (section
 12.3). FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section
 7.2), and the first calibration run starts in that cycle.
@@ -537,22 +536,24 @@ and the frame after the step is corrected for a drift that its boundary has
 not yet seen, so none of these shows up as phase error (section 6.1).
 
 The frame takes a re-step instead, when its CORR_VALID differs from that of
-the frame that took the last step, when its correction differs from that of
-the accepted frame before it by LOCK_THRESH or more (LOCK_THRESH·2^(7 −
-FINE_W) correction units), or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step
-moves the carrier by e_full and leaves I unchanged, so the fit keeps its
-frequency and starts its phase again. The correction rule takes out the
-change of the correction when the hop above an upstream module completes its
-calibration while CORR_VALID stays clear, however short the hop. A frame that
-meets the threshold on e_full right after a re-step on that threshold takes a
-frequency step instead, because an error that returns in the next frame is a
-frequency error. Its D is its e_full, the drift of one frame, so it removes
-half of that frequency error, and the fit starts again with j = 3 at that
-frame. Acquire steps, re-steps on either threshold and the frequency step
+the frame that took the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A
+re-step moves the carrier by e_full and leaves I unchanged, so the fit keeps
+its frequency and starts its phase again. A frame that meets the threshold
+right after a re-step on the threshold takes a frequency step instead,
+because an error that returns in the next frame is a frequency error and not
+a jump of the correction. Its D is its e_full, the drift of one frame, so it
+removes half of that frequency error, and the fit starts again with j = 3 at
+that frame. Acquire steps, re-steps on the threshold and the frequency step
 that follows one are acquire updates that the servo turns into steps; the
-other steps are decided with the window. A change of the correction below
-LOCK_THRESH, such as the one that an upstream frequency step makes in the
-residence it converts, is taken into the fit.
+other steps are decided with the window. The threshold rule takes out a
+correction that changes by a hop delay while CORR_VALID stays clear, which
+happens when the hop above an upstream module completes its calibration
+before the hops below it. A change of the correction below the threshold is
+taken into the fit as phase and slope. Such a change comes from an upstream
+frequency step, which changes the residence it converts by a few fine steps,
+and from a hop shorter than 2·LOCK_THRESH. The correction field itself cannot
+show it, because it moves by up to a coarse cycle per hop from frame to
+frame as it compensates the launch of each forwarded frame at a clock edge.
 
 Only acquire steps of frames with CORR_VALID set count toward LOCK_COUNT, and
 a phase step, a re-step, a frequency step, a miss and an acquire step with
