@@ -709,7 +709,7 @@ d is the number of periods on the old word from the frame's boundary s to the
 valley from which the new word applies. It is n of section 6.2, plus one when
 the reference commit point of the first valley after cycle R, at its time
 before the step, is at or before the edge at which the word is written (the
-end of cycle D + XX_STAGE), so that this valley still takes the old word. The
+end of cycle D + 17), so that this valley still takes the old word. The
 step moves every boundary after s by u + v − (c_f' − c_f). Boundary s + 1 ran
 only M periods on the old word, so when d > M it has moved d − M periods of
 the new drift too far. The carry corrects that: it is added to the e_full of
@@ -743,7 +743,7 @@ completes a lock is an update in ACQUIRE.
    Job                                Word written at the end of
    =================================  ============================
    Update in ACQUIRE                  cycle D + 18
-   Frequency step, acquire step       cycle D + XX_STAGE
+   Frequency step, acquire step       cycle D + 17
    Update in TRACK or HOLDOVER        cycle D + 17
    Hold, P = P_NOM + I                cycle D + 4
    Phase step, re-step                never, the word is unchanged
@@ -912,7 +912,7 @@ ends, and keeps at least 8 cycles between two records.
 A phase step, a re-step, a frequency step and an acquire step (section 6.3)
 also send records
 without a commit point. The time base takes the step in cycle S, which is
-R + 9 for a phase step, R + 11 for a re-step and R + XX_STEP for a frequency
+R + 9 for a phase step, R + 11 for a re-step and R + 26 for a frequency
 step and an acquire step, where R is the cycle in which the frame is
 reported. In cycle S + 4 it sends
 the record of the period in progress with its moved times. When the commit
