@@ -1808,11 +1808,12 @@ resource is listed below.
    while a phase is forced off            fault, LOS, OFF or a cleared GATE_EN leaves
                                           the staged duties unchanged
    clearing CTRL.EN during a servo        the update is abandoned and the state goes
-   update                                 to OFF. A frequency step is abandoned when
-                                          the state reads OFF before its step cycle
-                                          S. When OFF begins in S, S + 1 or S + 2,
-                                          the carrier still moves by the step, and
-                                          no calibration run starts
+   update                                 to OFF. A frequency step or an acquire
+                                          step is abandoned when the state reads OFF
+                                          before its step cycle S. When OFF begins
+                                          in S, S + 1 or S + 2, the carrier still
+                                          moves by the step, and no calibration run
+                                          starts
    write of a gain, I_MAX, P_NOM or       the update in progress may use the old or
    RECIP during a servo update            the new value of each field; the next
                                           update uses the new values
