@@ -585,7 +585,7 @@ test that fails on the RTL before the fix.
      - serious
      - the acquisition is a least-squares fit of phase and frequency made
        of steps over every frame since the phase step, and lock waits
-       for FIT_MIN = 11 frames (sections 5.3 and 6.1)
+       for FIT_MIN = 10 frames (sections 5.3 and 6.1)
      - sys/chain_end, sys/chain_end_late, sys/chain_4_m8, sys/chain_8
 
 9 Planner change review
@@ -772,7 +772,7 @@ found are listed below, with the fix now in the specification.
      - A fit length of 3·LOCK_COUNT frames put lock from cold at 192 to 208
        periods at M = 16, 2 MHz.
      - serious
-     - the fit length is FIT_MIN = 11 frames whatever LOCK_COUNT, 160
+     - the fit length is FIT_MIN = 10 frames whatever LOCK_COUNT, 144
        periods after the phase step at M = 16 (section 5.3)
      - sys/lock_cold_m16, sys/chain_end
    * - A6

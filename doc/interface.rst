@@ -346,7 +346,7 @@ does and where it goes.
        acquire steps and re-steps (section 5.3)
      - forced off
      - LOCK_COUNT consecutive updates with CORR_VALID and
-       \|e\| < LOCK_THRESH, the last at fit index FIT_MIN = 11 or later:
+       \|e\| < LOCK_THRESH, the last at fit index FIT_MIN = 10 or later:
        TRACK, locked. HOLDOVER_LIMIT consecutive misses: LOS
    * - TRACK
      - windowed
@@ -560,7 +560,7 @@ a phase step, a re-step, a frequency step, a miss and an acquire step with
 \|e\| ≥ LOCK_THRESH restart the count. An acquire step of a frame with
 CORR_VALID clear neither counts nor restarts it. The count never exceeds 15.
 Lock is taken on the frame of a counting update that finds the count at
-LOCK_COUNT − 1 or more and j at FIT_MIN = 11 or more. That frame is not a
+LOCK_COUNT − 1 or more and j at FIT_MIN = 10 or more. That frame is not a
 step. It is the update that completes the lock, with the gains of hand-over
 update 0, KP_ACQ and KI_ACQ each divided by 2 (section 6.1). A LOCK_COUNT
 written below the count therefore locks at the next counting update once j has
@@ -587,12 +587,12 @@ The fit over FIT_MIN frames sets the error that is left at lock. At the end
 of a four-hop chain, where the timestamp noise is about 400 ps RMS, a fit of
 two frames would leave y within about 35 ppm RMS at 2 MHz and M = 16, and a
 loop with fixed gains removes only part of that before a lock count of a few
-frames is met, so the carrier drifts after lock. At j = 11 the fitted line
-lies within about 0.57 times the timestamp noise of the master and its slope
-within about 0.1 of that noise per frame (RMS). The noise of the acquire
+frames is met, so the carrier drifts after lock. At j = 10 the fitted line
+lies within about 0.6 times the timestamp noise of the master and its slope
+within about 0.12 of that noise per frame (RMS). The noise of the acquire
 steps' e_full is the line's prediction error, 1.2 to 1.9 times the timestamp
 noise from j = 12 down to j = 4, which LOCK_THRESH must allow for (section
-16). At M = 16 the fit reaches FIT_MIN 160 periods after the phase step.
+16). At M = 16 the fit reaches FIT_MIN 144 periods after the phase step.
 The update that completes a lock halves its gains, so it copies half of its timestamp noise
 into the phase. The hand-over then goes on for 32 frames. Its integral gain
 halves each time h doubles from 4, and its proportional gain falls more
