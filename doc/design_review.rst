@@ -765,8 +765,9 @@ found are listed below, with the fix now in the specification.
        re-step, then a frequency step by the second hop, which left I wrong
        by 40 fine steps per frame, and lock came after 111 to 244 frames.
      - serious
-     - a threshold frequency step starts the fit again with j = 3, so its
-       gains grow back (section 5.3)
+     - a frame without CORR_VALID that meets the threshold takes a re-step
+       whatever came before, and a threshold frequency step starts the fit
+       again with j = 3 (section 5.3)
      - sys/fit_two_hops
    * - A5
      - A fit length of 3·LOCK_COUNT frames put lock from cold at 192 to 208

@@ -538,10 +538,12 @@ not yet seen, so none of these shows up as phase error (section 6.1).
 The frame takes a re-step instead, when its CORR_VALID differs from that of
 the frame that took the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A
 re-step moves the carrier by e_full and leaves I unchanged, so the fit keeps
-its frequency and starts its phase again. A frame that meets the threshold
-right after a re-step on the threshold takes a frequency step instead,
-because an error that returns in the next frame is a frequency error and not
-a jump of the correction. Its D is its e_full, the drift of one frame, so it
+its frequency and starts its phase again. A frame with CORR_VALID set that
+meets the threshold right after a re-step on the threshold takes a frequency
+step instead, because an error that returns in the next frame is then a
+frequency error and not a jump of the correction. With CORR_VALID clear it
+takes another re-step, because two upstream hops can complete their
+calibration in consecutive frames. Its D is its e_full, the drift of one frame, so it
 removes half of that frequency error, and the fit starts again with j = 3 at
 that frame. Acquire steps, re-steps on the threshold and the frequency step
 that follows one are acquire updates that the servo turns into steps; the
