@@ -523,33 +523,17 @@ frames at positions x_i, mean x̄ and S_xx = Σ(x_i − x̄)²:
    a_j = 1/N + (j − x̄)² / S_xx
    b_j = (j − x̄) / S_xx
 
-The frequency step is the case j = 3, where a_3 = 1 and b_3 = 1/2.
-
-The frame accepted with j = 4 takes a re-step instead when its CORR_VALID is
-clear. In a chain started together the modules above take their frequency
-steps in the frame before, and each of them then converts the residence it
-adds with its new y, which moves the correction by about 6 fine steps per
-module at 200 ppm. Such a jump in the fit would be read as slope. After a
-re-step at j = 4, whatever its reason, the fit has one phase for the frames
-at j = 1 and 3, another from j = 4 on, and a common slope, and a_j and b_j
-are the weights of the newest frame in that fit. With N = j − 3 frames from
-j = 4 on, their mean x̄ and S = 2 + Σ(x_i − x̄)² over them:
-
-.. code-block:: text
-
-   a_j = 1/N + (j − x̄)² / S
-   b_j = (j − x̄) / S
-
-Because every acquire step moves the carrier to the fitted line, the next
-frame's e_full is the error of the line's prediction, and the steps together
-place the carrier where a fit over the frames of the acquisition would. This
-holds when every window from j = 3 on takes its frame. A window that misses
+The frequency step is the case j = 3, where a_3 = 1 and b_3 = 1/2. Because
+every acquire step moves the carrier to the fitted line, the next frame's
+e_full is the error of the line's prediction, and the steps together place
+the carrier where a fit over the frames of the acquisition would. This holds
+when every window from j = 3 on takes its frame. A window that misses
 advances j without a frame in the fit, and the later gains are then a little
 too small. The gains stop falling at j = 48. The frequency step and every
 acquire step also move the phase by the drift that the old period word adds
-before the new one applies, and by the change of c_f that the new y makes, and
-the frame after the step is corrected for a drift that its boundary has not
-yet seen, so none of these shows up as phase error (section 6.1).
+before the new one applies, and by the change of c_f that the new y makes,
+and the frame after the step is corrected for a drift that its boundary has
+not yet seen, so none of these shows up as phase error (section 6.1).
 
 The frame takes a re-step instead, when its CORR_VALID differs from that of
 the frame that took the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A
@@ -557,21 +541,21 @@ re-step moves the carrier by e_full and leaves I unchanged, so the fit keeps
 its frequency and starts its phase again. A frame with CORR_VALID set that
 meets the threshold right after a re-step on the threshold takes a frequency
 step instead, because an error that returns in the next frame is then a
-frequency error and not a jump of the correction. Its D is its e_full, the
-drift of one frame, so it removes half of that frequency error, and the fit
-starts again with j = 3 at that frame. With CORR_VALID clear the frame takes
-another re-step, because two upstream hops can complete their calibration in
-consecutive frames. Acquire steps, re-steps on the threshold and the frequency
-step that follows one are acquire updates that the servo turns into steps; the
+frequency error and not a jump of the correction. With CORR_VALID clear it
+takes another re-step, because two upstream hops can complete their
+calibration in consecutive frames. Its D is its e_full, the drift of one frame, so it
+removes half of that frequency error, and the fit starts again with j = 3 at
+that frame. Acquire steps, re-steps on the threshold and the frequency step
+that follows one are acquire updates that the servo turns into steps; the
 other steps are decided with the window. The threshold rule takes out a
 correction that changes by a hop delay while CORR_VALID stays clear, which
-happens when the hop above an upstream module completes its calibration before
-the hops below it. A change of the correction below the threshold is taken
-into the fit as phase and slope. Such a change comes from a hop shorter than
-2·LOCK_THRESH, and from an upstream frequency step that falls in another frame
-than the one before j = 4. The correction field itself cannot show it, because
-it moves by up to a coarse cycle per hop from frame to frame as it compensates
-the launch of each forwarded frame at a clock edge.
+happens when the hop above an upstream module completes its calibration
+before the hops below it. A change of the correction below the threshold is
+taken into the fit as phase and slope. Such a change comes from an upstream
+frequency step, which changes the residence it converts by a few fine steps,
+and from a hop shorter than 2·LOCK_THRESH. The correction field itself cannot
+show it, because it moves by up to a coarse cycle per hop from frame to
+frame as it compensates the launch of each forwarded frame at a clock edge.
 
 Only acquire steps of frames with CORR_VALID set count toward LOCK_COUNT, and
 a phase step, a re-step, a frequency step, a miss and an acquire step with
@@ -698,9 +682,8 @@ The frequency step and the acquire step of fit index j (section 5.3) run
 steps 1 to 4 of the table above and then the steps listed below. L_M =
 ceil(log2 M) (0 for M = 1, 8 for M = 256), and R(M) = round(2^(17 + L_M) / M)
 lies in 2^17 .. 2^18 − 1 and is a constant table over M. A_j = round(2^17·a_j)
-and B_j = round(2^19·b_j) come from a constant table over j = 4 .. 48 for
-each of the two fits of section 5.3, with j above 48 taken as 48, and round(x)
-is floor(x + 1/2). An acquire step has
+and B_j = round(2^19·b_j) come from a constant table over j = 4 .. 48, with j
+above 48 taken as 48, and round(x) is floor(x + 1/2). An acquire step has
 \|e_full\| < 2·LOCK_THRESH, so its e equals e_full. I so grows by e/(2M) in a
 frequency step and by e·b_j/M in an acquire step, within the rounding of B_j.
 
