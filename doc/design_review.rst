@@ -749,22 +749,26 @@ found are listed below, with the fix now in the specification.
      - the carry of step 13s is added to the next frame's error
      - sys/fit_report_late
    * - A3
-     - A correction change below 2·LOCK_THRESH while CORR_VALID is clear was
+     - A correction change below 2·LOCK_THRESH while CORR_VALID is clear is
        taken into the fit as slope. The modules above take their frequency
        steps in the frame before j = 4 in a chain started together, and the
        residence they convert then moves the correction by about 6 fine
        steps per module at 200 ppm (25 fine steps at module 8 of the
-       eight-module chain, which locked 35 ppm off). A short hop (2 to 4 ns)
-       completing its calibration does the same: 0.8 to 2.8 ns after lock.
+       eight-module chain, which locked 35 ppm off at seed 9). A short hop
+       (2 to 4 ns) completing its calibration does the same: 0.8 to 2.8 ns
+       after lock.
      - serious
-     - the frame with j = 4 takes a re-step when its CORR_VALID is clear,
-       and the fit then has two phases and one slope (section 5.3). A hop
-       shorter than 2·LOCK_THRESH is not fixed: the correction field moves
-       by up to a coarse cycle per hop from frame to frame, because it
-       compensates the launch of each forwarded frame at a clock edge, so a
-       rule on its change re-stepped frames without any hop change and
-       pushed the lock of the four-module chain past 200 periods
-     - sys/chain_8, sys/chain_4_m8, sys/fit_short_hop (known issue)
+     - not fixed. A rule on the correction field re-stepped frames without
+       any hop change, because the field moves by up to a coarse cycle per
+       hop from frame to frame as it compensates the launch of each
+       forwarded frame at a clock edge, and pushed the lock of the
+       four-module chain past 200 periods. A re-step of the frame with
+       j = 4 when CORR_VALID is clear, with a second gain table for a fit of
+       two phases and one slope, raised the eight-module chain at seed 1
+       from 672 to 1,572 ps and module 4 of the four-module chain at M = 8,
+       seed 1, from 424 to 1,009 ps, so it was not taken. Both misses are
+       known issues
+     - sys/fit_short_hop, sys/chain_8 seeds 2, 7 and 9 (known issues)
    * - A4
      - Two hops of 80 fine steps completing in consecutive frames: a
        re-step, then a frequency step by the second hop, which left I wrong

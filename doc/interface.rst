@@ -541,21 +541,23 @@ re-step moves the carrier by e_full and leaves I unchanged, so the fit keeps
 its frequency and starts its phase again. A frame with CORR_VALID set that
 meets the threshold right after a re-step on the threshold takes a frequency
 step instead, because an error that returns in the next frame is then a
-frequency error and not a jump of the correction. With CORR_VALID clear it
-takes another re-step, because two upstream hops can complete their
-calibration in consecutive frames. Its D is its e_full, the drift of one frame, so it
-removes half of that frequency error, and the fit starts again with j = 3 at
-that frame. Acquire steps, re-steps on the threshold and the frequency step
-that follows one are acquire updates that the servo turns into steps; the
+frequency error and not a jump of the correction. Its D is its e_full, the
+drift of one frame, so it removes half of that frequency error, and the fit
+starts again with j = 3 at that frame. With CORR_VALID clear the frame takes
+another re-step, because two upstream hops can complete their calibration in
+consecutive frames. Acquire steps, re-steps on the threshold and the frequency
+step that follows one are acquire updates that the servo turns into steps; the
 other steps are decided with the window. The threshold rule takes out a
 correction that changes by a hop delay while CORR_VALID stays clear, which
-happens when the hop above an upstream module completes its calibration
-before the hops below it. A change of the correction below the threshold is
-taken into the fit as phase and slope. Such a change comes from an upstream
-frequency step, which changes the residence it converts by a few fine steps,
-and from a hop shorter than 2·LOCK_THRESH. The correction field itself cannot
-show it, because it moves by up to a coarse cycle per hop from frame to
-frame as it compensates the launch of each forwarded frame at a clock edge.
+happens when the hop above an upstream module completes its calibration before
+the hops below it. A change of the correction below the threshold is taken
+into the fit as phase and slope. Such a change comes from a hop shorter than
+2·LOCK_THRESH, and from the frequency steps of the modules above, which in a
+chain started together fall in the frame before j = 4 and move the residence
+they convert by about 6 fine steps per module at 200 ppm. The correction field
+itself cannot show it, because it moves by up to a coarse cycle per hop from
+frame to frame as it compensates the launch of each forwarded frame at a clock
+edge.
 
 Only acquire steps of frames with CORR_VALID set count toward LOCK_COUNT, and
 a phase step, a re-step, a frequency step, a miss and an acquire step with
