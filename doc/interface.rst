@@ -500,12 +500,16 @@ in TRACK with the receiver held on.
 The frames after the phase step form a least-squares fit of phase and
 frequency. The fit index j is 1 for the frame of the phase step and advances
 by one at every later window in ACQUIRE, whatever its outcome, up to 63. The
-frame accepted in the window with j = 2 only sets A, and the servo holds
-P = P_NOM + I. The frame accepted with j = 3 takes the frequency step
-(section 6.3). Its phase error e_full is the drift D of two frames, so the
-step adds D/(2M) to I and moves the phase by D. If either window misses
-instead, the block waits for a step again, and the next CRC-valid SYNC frame
-takes a new phase step with j = 1. FREQ_SETTLED is set by
+frame accepted in the window with j = 2 only sets A, and the servo holds P =
+P_NOM + I. The frame accepted with j = 3 takes the frequency step (section
+6.3). Its phase error e_full is the drift D of two frames, so the step adds
+D/(2M) to I and moves the phase by D. If either window misses instead, the
+block waits for a step again, and the next CRC-valid SYNC frame takes a new
+phase step with j = 1. It does the same without a miss when the frame accepted
+in either window has another CORR_VALID than the frame of the phase step,
+because the correction then gains or loses the hop delays above, which the
+frequency step would read as drift. That frame only sets A, as the frame with
+j = 2 does, and STEPPED is cleared as after a miss. FREQ_SETTLED is set by
 this frequency step, and calibration of the hop below starts with it (section
 12.3). FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section
 7.2), and the first calibration run starts in that cycle.
@@ -1590,7 +1594,8 @@ given as expressions.
                                  [7] CAL_BUSY, [13:8] N, [23:16] SEQ, [31:24] PERIOD_IDX.
                                  STEPPED is set from cycle S + 2 of every step (section
                                  7.2) and cleared in OFF and when a window before the
-                                 frequency step misses (section 5.3). It stays set in LOS
+                                 frequency step misses or takes a frame with another
+                                 CORR_VALID (section 5.3). It stays set in LOS
                                  and reads 0 from cycle R + 3 of the phase step that
                                  leaves LOS until that step sets it
    0x00C   CMD_STATUS    RO      [0] PENDING, [13:8] N_NEW, [23:16] APPLY_SEQ
