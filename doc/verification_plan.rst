@@ -316,18 +316,43 @@ chain of modules. They are listed below with the targets they measure.
                           while the gates are forced off, and the edges after the new
                           lock match the model
    step_kept_window       M = 8 at 1 MHz, the master at 0 ppm, no jitter, every frame
-                          reported 550 cycles after the next boundary: the frame after
-                          the frequency step takes the re-step, PHASE_ERR reads its
-                          e_full from S = R + 11 and ARRIVAL its A from S + 2, the next
-                          frame loads the capture registers at the end of D + 19, and
-                          the lock reads from D + 23 of frame 7, each value computed
-                          from the timestamps and checked against the model
+                          reported 550 cycles after the next boundary: the window of
+                          frame 3 is kept across the frequency step of frame 2, whose
+                          carry reaches frame 3's e_full, frame 3 takes the acquire
+                          step of j = 4, PHASE_ERR reads its e_full from S = R + 26 and
+                          ARRIVAL its ts − Zf from D + 1 and the new A from S + 2,
+                          frame 9 (j = 10) completes the lock with the capture load at
+                          the end of D + 19 and TRACK from D + 23, each value computed
+                          from the timestamps with the step arithmetic
    step_window_every      the same module through a phase step, a frequency step and
                           re-steps after it, on a threshold with CORR_VALID clear, on a
                           change of CORR_VALID and on a threshold with it set: the frame
                           after each step accepted in its window, no MISS_CNT or
                           WINREJ_CNT count, STATUS.SEQ against the master, the registers
                           against the model after every window, lock at frame 14
+   chain_end,             one module fed as module 4 of a four-hop chain at 2 MHz,
+   chain_end_late         M = 16, ±100 ppm, 400 ps RMS edge jitter, the latency carried
+                          in the correction (2,870 to 2,910 cycles, or 3,400 to 3,480
+                          so that every frame is reported after the next boundary),
+                          seeds 1 to 10 and 1 to 4, also at NPH = 8, FINE_W = 6: lock
+                          under 200 periods of the CTRL write, 250 ps RMS and 1 ns
+                          peak over 4,000 periods from lock, no HOLDOVER or LOS
+   fit_drift_late,        M = 1 at T = 3,900 cycles and M = 2 at 4,800, every frame
+   fit_drift_late_m2,     reported just before the next valley (d = n + 1), and M = 1 at
+   fit_report_late        200 kHz reported after the next boundary (d > M, the carry):
+                          every frame of the acquisition against the step arithmetic
+                          (kind, PHASE_ERR, INTEG, FREQ_EST, ARRIVAL, period word), the
+                          lock at j = FIT_MIN, and the tracking targets
+   fit_short_hop,         2 MHz, M = 16, CORR_VALID clear, a hop of 40, 30 or 63 fine
+   fit_short_hop_30,      steps at j = 7 and CORR_VALID with a 20 ns hop three frames
+   fit_short_hop_63,      later; two hops of 80 fine steps in consecutive frames with
+   fit_two_hops,          CORR_VALID clear (two threshold re-steps) or set (a re-step and
+   fit_two_jumps_valid    a frequency step that restarts the fit): every frame against
+                          the step arithmetic, the lock at its fit index, and the
+                          tracking targets
+   fit_lock_count_1,      M = 8 at 1 MHz with LOCK_COUNT 1 and 15: lock at j = 10 and
+   fit_lock_count_15      j = 18, every frame against the step arithmetic, and the
+                          tracking targets
    step_window_chain      four modules at M = 8 and 1.2 MHz, module 4 getting its frames
                           650 cycles after the next boundary: the window after every
                           step of every module, each module against its model after
@@ -537,7 +562,8 @@ below. The measured figures are in the README.
      - make test
      - sys/track_from_lock and sys/track_4000 (one hop), sys/chain_2,
        sys/chain_2m_m9 and sys/chain_2_mt2048 (two hops), sys/chain_4_m8 and
-       sys/chain_4_m16 (four hops, three seeds)
+       sys/chain_4_m16 (four hops, three seeds), sys/chain_end and
+       sys/chain_end_late (module 4 alone, 14 draws)
    * - lock from cold under 200 periods
      - make test
      - sys/lock_cold_m8, sys/lock_cold_m16, and the whole chain in
@@ -562,9 +588,10 @@ below. The measured figures are in the README.
 5 Not yet covered
 =================
 
-The four-module chain misses its tracking target at one of three seeds, the
-eight-module chain its peak valley error, and the 2 MHz test at M = 221 its
-lock time (the README lists the figures). The planner's formal proof reaches
+The chain tests meet their targets at the listed seeds, but the four-module
+chain at M = 8 misses its peak at two probe seeds and the eight-module chain
+at three, the fit tests with a short hop or two jumps miss theirs, and the
+2 MHz test at M = 221 misses its lock time (the README lists the figures). The planner's formal proof reaches
 its first plan only, and the rounding of the targets is proved for the phase
 counts 2 and 8 only (formal/README.rst). The sign-off flow (placement and
 routing, equivalence of the routed netlist, gate-level simulation) runs outside
