@@ -342,12 +342,12 @@ does and where it goes.
      - CTRL.EN set: ACQUIRE
    * - ACQUIRE
      - always on
-     - phase step on the first frame, frequency step on the next, then
-       acquire gains and re-steps (section 5.3)
+     - phase step on the first frame, frequency step on the third, then
+       acquire steps and re-steps (section 5.3)
      - forced off
      - LOCK_COUNT consecutive updates with CORR_VALID and
-       \|e\| < LOCK_THRESH: TRACK, locked. HOLDOVER_LIMIT consecutive misses:
-       LOS
+       \|e\| < LOCK_THRESH, the last at fit index FIT_MIN = 10 or later:
+       TRACK, locked. HOLDOVER_LIMIT consecutive misses: LOS
    * - TRACK
      - windowed
      - hand-over gains for 32 updates after lock, then track gains
@@ -472,7 +472,9 @@ in fine steps. When this rule is broken the receiver is enabled as soon as
 the prediction is known.
 
 A step never moves a window in absolute time. It moves the reference carrier
-by its step value and sets A to the old A minus that value, so every later
+by its step value and sets A to the old A minus that value, where the old A
+of an acquire update that the servo turns into a step is the one that its
+frame set (section 6.3), so every later
 prediction Zf(s) + A is where it would have been without the step. A phase
 step or re-step leaves P unchanged, and the frequency step changes it only
 from the commit point after the step, so the frame after any step is off its
@@ -495,53 +497,82 @@ reported, whatever its distance, and the local sequence counter takes the
 frame's sequence for that boundary. After the step, windows run as
 in TRACK with the receiver held on.
 
-The frame accepted in the first window after that phase step only sets A, and
-the servo holds P = P_NOM + I. The frame accepted in the second window takes
-the frequency step (section 6.3). Its phase error e_full less e_last (defined
-below) is the drift D of two frames, so the step adds D/(2M) to I and moves
-the phase by D. Two frames halve the error that timestamp noise leaves in I.
-If either window misses instead, the block waits for a step again, and the
-next CRC-valid SYNC frame takes a new phase step. FREQ_SETTLED is set by this
-frequency step, and calibration of the hop below starts with it (section
+The frames after the phase step form a least-squares fit of phase and
+frequency. The fit index j is 1 for the frame of the phase step and advances
+by one at every later window in ACQUIRE, whatever its outcome, up to 63. The
+frame accepted in the window with j = 2 only sets A, and the servo holds P =
+P_NOM + I. The frame accepted with j = 3 takes the frequency step (section
+6.3). Its phase error e_full is the drift D of two frames, so the step adds
+D/(2M) to I and moves the phase by D. If either window misses instead, the
+block waits for a step again, and the next CRC-valid SYNC frame takes a new
+phase step with j = 1. It does the same without a miss when the frame accepted
+in either window has another CORR_VALID than the frame of the phase step,
+because the correction then gains or loses the hop delays above, which the
+frequency step would read as drift. That frame only sets A, as the frame with
+j = 2 does, and STEPPED is cleared as after a miss. FREQ_SETTLED is set by
+this frequency step, and calibration of the hop below starts with it (section
 12.3). FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section
-7.2), and the first calibration run starts in that cycle. The frame accepted in
-the first window after a frequency step takes a re-step, which removes the
-drift that the old period word still adds before the new one applies, d·D/(2M)
-in the model of section 6.2. When that window
-misses, the re-step is dropped and the next accepted frame follows the rules
-below.
+7.2), and the first calibration run starts in that cycle.
 
-Every later accepted frame in ACQUIRE drives the loop with the acquire gains,
-whether CORR_VALID is set or not, because a correction that lacks a hop delay
-is a constant that shifts the phase but not the frequency. The frame takes a
-re-step instead, when its CORR_VALID differs from that of the frame that took
-the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step has no loop
-update and moves the carrier by e_full − e_last only, where e_last is the
-e_full of the last loop update (0 when a phase step came after it), so the
-loop keeps its own phase error and the frequency error that this error
-carries. A frequency step leaves e_last unchanged. A frame that meets the
-threshold right after a re-step on the threshold takes a frequency step
-instead, because an error that returns in the next frame is a frequency error
-and not a jump of the correction. Its D is the drift of one frame, so it
-removes half of that frequency error. A re-step on the threshold and the
-frequency step that follows one are acquire updates that the servo turns into
-steps; the other steps are decided with the window. The threshold rule takes
-out a correction that changes by a hop delay while CORR_VALID stays clear,
-which happens when the hop above an upstream module completes its calibration
-before the hops below it. A small change of the correction stays below the
-threshold and is removed by the loop.
+Every later accepted frame in ACQUIRE takes an acquire step, whether
+CORR_VALID is set or not, because a correction that lacks a hop delay is a
+constant that shifts the phase but not the frequency. An acquire step adds
+b_j·e/M to I and moves the phase by a_j·e, where a_j and b_j are the weights
+of the newest frame in the least-squares line through the frames at j = 1 and
+j = 3 to j, for the phase at j and for its slope per frame. With N = j − 1
+frames at positions x_i, mean x̄ and S_xx = Σ(x_i − x̄)²:
 
-Only updates of frames with CORR_VALID set count toward LOCK_COUNT, and a
-step, a re-step, a miss and an update with \|e\| ≥ LOCK_THRESH restart the
-count. Lock is taken when the count after a counting update is LOCK_COUNT or
-more. A LOCK_COUNT written below the count therefore locks at the next
-counting update, and the count never exceeds 15.
+.. code-block:: text
 
-The update that completes the lock uses the gains of hand-over update 0,
-KP_ACQ and KI_ACQ each divided by 2. That is the update of a frame with
-CORR_VALID set and \|e\| < LOCK_THRESH, taken while the count before the
-update is LOCK_COUNT − 1 or more. Every other update in ACQUIRE uses the
-whole acquire gains.
+   a_j = 1/N + (j − x̄)² / S_xx
+   b_j = (j − x̄) / S_xx
+
+The frequency step is the case j = 3, where a_3 = 1 and b_3 = 1/2. Because
+every acquire step moves the carrier to the fitted line, the next frame's
+e_full is the error of the line's prediction, and the steps together place
+the carrier where a fit over the frames of the acquisition would. This holds
+when every window from j = 3 on takes its frame. A window that misses
+advances j without a frame in the fit, and the later gains are then a little
+too small. The gains stop falling at j = 48. The frequency step and every
+acquire step also move the phase by the drift that the old period word adds
+before the new one applies, and by the change of c_f that the new y makes,
+and the frame after the step is corrected for a drift that its boundary has
+not yet seen, so none of these shows up as phase error (section 6.1).
+
+The frame takes a re-step instead, when its CORR_VALID differs from that of
+the frame that took the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A
+re-step moves the carrier by e_full and leaves I unchanged, so the fit keeps
+its frequency and starts its phase again. A frame with CORR_VALID set that
+meets the threshold right after a re-step on the threshold takes a frequency
+step instead, because an error that returns in the next frame is then a
+frequency error and not a jump of the correction. Its D is its e_full, the
+drift of one frame, so it removes half of that frequency error, and the fit
+starts again with j = 3 at that frame. With CORR_VALID clear the frame takes
+another re-step, because two upstream hops can complete their calibration in
+consecutive frames. Acquire steps, re-steps on the threshold and the frequency
+step that follows one are acquire updates that the servo turns into steps; the
+other steps are decided with the window. The threshold rule takes out a
+correction that changes by a hop delay while CORR_VALID stays clear, which
+happens when the hop above an upstream module completes its calibration before
+the hops below it. A change of the correction below the threshold is taken
+into the fit as phase and slope. Such a change comes from a hop shorter than
+2·LOCK_THRESH, and from the frequency steps of the modules above, which in a
+chain started together fall in the frame before j = 4 and move the residence
+they convert by about 6 fine steps per module at 200 ppm. The correction field
+itself cannot show it, because it moves by up to a coarse cycle per hop from
+frame to frame as it compensates the launch of each forwarded frame at a clock
+edge.
+
+Only acquire steps of frames with CORR_VALID set count toward LOCK_COUNT, and
+a phase step, a re-step, a frequency step, a miss and an acquire step with
+\|e\| ≥ LOCK_THRESH restart the count. An acquire step of a frame with
+CORR_VALID clear neither counts nor restarts it. The count never exceeds 15.
+Lock is taken on the frame of a counting update that finds the count at
+LOCK_COUNT − 1 or more and j at FIT_MIN = 10 or more. That frame is not a
+step. It is the update that completes the lock, with the gains of hand-over
+update 0, KP_ACQ and KI_ACQ each divided by 2 (section 6.1). A LOCK_COUNT
+written below the count therefore locks at the next counting update once j has
+reached FIT_MIN.
 
 The hand-over index h counts the updates after lock, in TRACK and in
 HOLDOVER, and is cleared only on the move from ACQUIRE to TRACK. A window
@@ -560,28 +591,29 @@ listed below, and every later update uses the track gains (section 6.1).
    16 .. 31    4            16
    ==========  ===========  ===========
 
-The frequency step measures the drift of two frames from two timestamps, so
-the frequency error that it leaves grows with the timestamp noise, and the few
-acquire updates before lock remove only part of it. A lock count of a few
-frames cannot tell that error from the noise of the phase error. The update
-that completes a lock halves its gains, so it copies half of its timestamp
-noise into the phase instead of nearly all of it where M + n lies just below a
-power of two (section 6.2). Only that update is reduced, because it cannot
-repeat. Reduced gains on every counting update would alternate with whole
-gains after each restart of the count, and at a large LOCK_COUNT that pattern
-can hold \|e\| near LOCK_THRESH without ever locking. The hand-over then goes
-on for 32 frames. Its integral gain halves each time h doubles from 4, and its
-proportional gain falls more slowly, as in a least-squares fit of phase and
-frequency over a growing span, so the loop stays damped while its gains step
-down. The track gains alone would take some 40 frames to remove the error left
-at lock. The error shows most at long frames, such as M = 221 at 2 MHz, where
-a frame lasts 110 µs.
+The fit over FIT_MIN frames sets the error that is left at lock. At the end
+of a four-hop chain, where the timestamp noise is about 400 ps RMS, a fit of
+two frames would leave y within about 35 ppm RMS at 2 MHz and M = 16, and a
+loop with fixed gains removes only part of that before a lock count of a few
+frames is met, so the carrier drifts after lock. At j = 10 the fitted line
+lies within about 0.6 times the timestamp noise of the master and its slope
+within about 0.12 of that noise per frame (RMS). The noise of the acquire
+steps' e_full is the line's prediction error, 1.2 to 1.9 times the timestamp
+noise from j = 12 down to j = 4, which LOCK_THRESH must allow for (section
+16). At M = 16 the fit reaches FIT_MIN 144 periods after the phase step.
+The update that completes a lock halves its gains, so it copies half of its timestamp noise
+into the phase. The hand-over then goes on for 32 frames. Its integral gain
+halves each time h doubles from 4, and its proportional gain falls more
+slowly, as in a least-squares fit of phase and frequency over a growing span,
+so the loop stays damped while its gains step down. The track gains alone
+would take some 40 frames to remove an error left at lock.
 
 FREQ_SETTLED is cleared when a phase step is taken from ACQUIRE before the
 step or from LOS, and on entry to LOS or OFF. A re-step leaves it unchanged.
-The frequency step leaves y within about 18 ppm RMS at the end of a four-hop
-chain at M = 16 (two timestamps of 400 ps RMS over two frames), which is
-accurate enough for the turnaround of a hop calibration (section 12.4).
+The frequency step leaves y within about 35 ppm RMS at the end of a four-hop
+chain at 2 MHz and M = 16 (two timestamps of 400 ps RMS over two frames of
+8 µs), which is accurate enough for the turnaround of a hop calibration
+(section 12.4).
 
 After a write in cycle a that clears CTRL.EN, FREQ_SETTLED reads 0 from cycle
 a + 2, and INTEG and FREQ_EST read 0 from cycle a + 3. A frame forwarded or a
@@ -599,8 +631,8 @@ frame boundaries passed since the latched boundary. The expected sequences of
 windows already queued move by the same amount. The same rule sets the
 counter when a step is taken, and STATUS.SEQ then reads the new value from
 cycle S + 3 of the step (section 7.2). An acquire update that the servo turns
-into a re-step or a frequency step (section 5.3) sets the counter as an update
-does, from cycle D + 2 of its decision. Sequence jumps are not counted before
+into a step (section 5.3) sets the counter as an update does, from cycle D + 2
+of its decision. Sequence jumps are not counted before
 the first step, and after it they drop a pending command in every state.
 
 6 Servo
@@ -622,7 +654,8 @@ minus infinity unless stated.
    ====  ====================================================================
    1     c_loc = corr + (((corr >> 6) · y) >>> 22), in 2^-7 coarse steps
    2     c_f = c_loc >> (7 − FINE_W), in fine steps
-   3     e_full = (ts − c_f) − Zf, 32-bit signed
+   3     e_full = (ts − c_f) − Zf + carry, 32-bit signed, with the carry of
+         the step before (step 13s below, 0 otherwise)
    4     e = e_full saturated to 18 bits signed
    5     term_i = (KI.MANT · e) shifted left by 24 − S_i (right when
          negative), saturated to 48 bits signed, with
@@ -649,12 +682,49 @@ The acquire gains apply in ACQUIRE and in the hand-over updates of section
 gain normalization of section 6.2. In hand-over update h, c_p = 1 +
 floor(h/16) and c_i = 1 + s, where s is the bit length of floor(h/4). The
 update that completes a lock has c_p = c_i = 1, the values of h = 0. Both are
-0 otherwise. The frequency step runs steps 1 to 9 with e = e_full − e_last
-saturated to 18 bits, KI.MANT = R(M) = round(2^(17 + L_M) / M), S_i = 18 + L_M
-and term_p = 0, where L_M = ceil(log2 M) (0 for M = 1, 8 for M = 256). I so
-grows by e/(2M) within one part in 2^17, and P becomes P_NOM + I. R(M) lies in
-2^17 .. 2^18 − 1 and is a constant table over M. A phase step and a re-step
-run steps 1 to 3 only. No step loads the capture registers. A window without
+0 otherwise.
+
+The frequency step and the acquire step of fit index j (section 5.3) run
+steps 1 to 4 of the table above and then the steps listed below. L_M =
+ceil(log2 M) (0 for M = 1, 8 for M = 256), and R(M) = round(2^(17 + L_M) / M)
+lies in 2^17 .. 2^18 − 1 and is a constant table over M. A_j = round(2^17·a_j)
+and B_j = round(2^19·b_j) come from a constant table over j = 4 .. 48, with j
+above 48 taken as 48, and round(x) is floor(x + 1/2). An acquire step has
+\|e_full\| < 2·LOCK_THRESH, so its e equals e_full. I so grows by e/(2M) in a
+frequency step and by e·b_j/M in an acquire step, within the rounding of B_j.
+
+.. table:: Step arithmetic
+
+   ====  ====================================================================
+   Step  Operation
+   ====  ====================================================================
+   5s    g = R(M) for a frequency step, g = (B_j · R(M)) >> 18 for an acquire
+         step
+   6s    I' = clamp(I + term, −I_MAX, +I_MAX), term = (g · e) shifted left by
+         24 − 18 − L_M (right when negative) and saturated to 48 bits signed,
+         as in step 5
+   7s    P = P_NOM + I', clamped as in step 8, and y' from I' as in step 9
+   8s    w = sat18((I' − I) >>> 16), the change of I in 2^-8 fine steps
+   9s    v = (d · w + 2^7) >>> 8, in fine steps
+   10s   c_f' = c_f of steps 1 and 2 computed with y' in place of y
+   11s   u = e_full for a frequency step, (A_j · e + 2^16) >>> 17 for an
+         acquire step
+   12s   step = u + v − (c_f' − c_f), in fine steps
+   13s   carry = ((d − M) · w + 2^7) >>> 8 when d > M, and 0 otherwise
+   ====  ====================================================================
+
+d is the number of periods on the old word from the frame's boundary s to the
+valley from which the new word applies. It is n of section 6.2, plus one when
+the reference commit point of the first valley after cycle R, at its time
+before the step, is at or before the edge at which the word is written (the
+end of cycle D + 17), so that this valley still takes the old word. The
+step moves every boundary after s by u + v − (c_f' − c_f). Boundary s + 1 ran
+only M periods on the old word, so when d > M it has moved d − M periods of
+the new drift too far. The carry corrects that: it is added to the e_full of
+the next window's frame in step 3, and every job clears it.
+
+A phase step and a re-step run steps 1 to 3 only. No step loads the capture
+registers. A window without
 update in TRACK or HOLDOVER sets P = P_NOM + I and leaves I and y unchanged,
 and so does a miss in ACQUIRE after the step. The
 phase error e_full is published in PHASE_ERR at every update and at every
@@ -680,7 +750,8 @@ completes a lock is an update in ACQUIRE.
    =================================  ============================
    Job                                Word written at the end of
    =================================  ============================
-   Update in ACQUIRE, frequency step  cycle D + 18
+   Update in ACQUIRE                  cycle D + 18
+   Frequency step, acquire step       cycle D + 17
    Update in TRACK or HOLDOVER        cycle D + 17
    Hold, P = P_NOM + I                cycle D + 4
    Phase step, re-step                never, the word is unchanged
@@ -757,21 +828,20 @@ The row for M = 9 is 2 MHz with a frame reported up to one frame late, and the
 last row is the worst case of the range, M = 1 at 100 kHz with the frame
 reported after the next boundary. Over the whole range the largest acquire
 pole is 0.962, computed for T_cycles from 240 to 4,800 in steps of 16 with
-every M up to 40 and M = 48, 64, 128 and 256. The update that follows a re-
-step sees only the drift of one frame, and the frequency step removes the
-frequency error of the first two frames in one update, so the acquire loop
-starts from errors of a few fine steps.
+every M up to 40 and M = 48, 64, 128 and 256. Before lock the acquisition is
+made of steps (section 5.3), so the acquire gains drive only the update that
+completes a lock and the hand-over that follows it.
 
 6.3 Phase step
 --------------
 
-The step is computed from the full 32-bit e_full of steps 1 to 3, never from
-the saturated e. The reference carrier and every time derived from it move by
-e_full fine steps and the fraction of Z is kept, or by e_full − e_last for a
-re-step and a frequency step (section 5.3). A phase step and a re-step leave
-I, P and y unchanged. The frequency step also stages the I, P and y of section
-6.1, which the time base takes at its next reference commit point as any other
-update.
+A phase step and a re-step are computed from the full 32-bit e_full of steps
+1 to 3, never from the saturated e. The reference carrier and every time
+derived from it move by e_full fine steps and the fraction of Z is kept. A frequency step and an
+acquire step move them by the step of section 6.1 instead. A phase step and a
+re-step leave I, P and y unchanged. A frequency step and an acquire step also
+stage the I, P and y of section 6.1, which the time base takes at its next
+reference commit point as any other update.
 A negative step can leave the commit point of the next valley in the past. The
 time base then passes one period per reference record (section 7.2), starting
 with the record in S + 4 (S + 13 when the committed period is sent again),
@@ -780,16 +850,16 @@ periods produce no gate edges. They are reported like other periods, so a
 boundary passed in the catch-up gets its window, because its frame is still to
 come. This happens when a frame is
 reported after the next local boundary at the end of a long chain. The
-arrival offset A becomes c_f, or c_f + e_last after a re-step or a frequency
-step, which is the old A minus the step. A phase step taken from step mode is
+arrival offset A becomes the frame's ts − Zf less the step, which is c_f after
+a phase step and a re-step. A phase step taken from step mode is
 decided in cycle R + 2 of the report R (section 6.1). A read of PHASE_ERR
 returns its e_full from cycle R + 9 on, and a read of ARRIVAL the new A from
 cycle R + 11 on. Windows are started after the step, from times that include
 it. Every local frame boundary after the stepping frame's boundary (the
 boundary of its window, or for a phase step from step mode the boundary that
 the step is referred to) gets one window, and no boundary at or before it gets
-one. After a re-step, a frequency step or an acquire update that the servo
-turns into a step, a boundary whose window had not started at the step
+one. After a re-step, a frequency step, an acquire step or any other acquire
+update that the servo turns into a step, a boundary whose window had not started at the step
 keeps it with its time moved by the step, so its prediction is unchanged in
 absolute time, and the first such window is started in cycle S + 3. A boundary
 that passed between the report and the step gets its window with its moved
@@ -800,7 +870,7 @@ before its record, which can be before the cycle that holds its valley. After
 any step, the committed period sent again in S + 13 shows from that cycle or
 from the cycle that holds its valley, whichever is later.
 
-For a re-step and a frequency step, a read of PHASE_ERR returns the frame's
+For a re-step, a frequency step and an acquire step, a read of PHASE_ERR returns the frame's
 e_full from cycle S on, and a read of ARRIVAL the new A from cycle S + 2 on
 (section 7.2). Until then ARRIVAL keeps the A of the frame before, except
 after an acquire update that the servo turns into a step (section 5.3), for
@@ -847,10 +917,12 @@ offsets of period k + 1. The time base hands each commit point to the
 planner as a reference record, 4 cycles after the cycle that the commit point
 ends, and keeps at least 8 cycles between two records.
 
-A phase step, a re-step and a frequency step (section 6.3) also send records
+A phase step, a re-step, a frequency step and an acquire step (section 6.3)
+also send records
 without a commit point. The time base takes the step in cycle S, which is
-R + 9 for a phase step, R + 11 for a re-step and R + 22 for a frequency step,
-where R is the cycle in which the frame is reported. In cycle S + 4 it sends
+R + 9 for a phase step, R + 11 for a re-step and R + 26 for a frequency
+step and an acquire step, where R is the cycle in which the frame is
+reported. In cycle S + 4 it sends
 the record of the period in progress with its moved times. When the commit
 point of the next valley ended in cycle S − 2 or earlier, at its time before
 the step, it then sends that committed period again with its moved times, in
@@ -935,15 +1007,16 @@ the records that follow before the boundary passes, whatever STATUS.N reads
 then. Without such a change every record takes STATUS.N. A command armed after
 that record still applies its N at the boundary (section 8.3), and plans take
 it from the first record after the boundary. The records that a phase step, a
-re-step or a frequency step sends make plans in the same way. STATUS.N reads
-the active count of an accepted frame, which N takes at once in ACQUIRE, from
-cycle R + 9, where R is the cycle in which the frame is reported, and
-CMD_STATUS shows the frame's command from the same cycle. For a frame that
-takes a phase step, a re-step or a frequency step, that cycle is S + 7, where
-S is the cycle of the step (section 7.2). A count taken after a record applies
-from the next plan. The plan runs phase i when g < N for that N, except that
-in a re-spread an added phase runs only from the period k_a + D in which it
-starts (section 8.3), while a shed phase leaves at k_a.
+re-step, a frequency step or an acquire step sends make plans in the same way.
+STATUS.N reads the active count of an accepted frame, which N takes at once in
+ACQUIRE, from cycle R + 9, where R is the cycle in which the frame is
+reported, and CMD_STATUS shows the frame's command from the same cycle. For a
+frame that takes a phase step, a re-step or a frequency step that the window
+decides, that cycle is S + 7, where S is the cycle of the step (section 7.2).
+A count taken after a record applies from the next plan. The plan runs phase i
+when g < N for that N, except that in a re-spread an added phase runs only
+from the period k_a + D in which it starts (section 8.3), while a shed phase
+leaves at k_a.
 
 A PHASE_CFG.BASE write changes g of every local phase from the next plan on,
 and k_w denotes the period of the first plan that takes the new BASE. A plan
@@ -1521,7 +1594,8 @@ given as expressions.
                                  [7] CAL_BUSY, [13:8] N, [23:16] SEQ, [31:24] PERIOD_IDX.
                                  STEPPED is set from cycle S + 2 of every step (section
                                  7.2) and cleared in OFF and when a window before the
-                                 frequency step misses (section 5.3). It stays set in LOS
+                                 frequency step misses or takes a frame with another
+                                 CORR_VALID (section 5.3). It stays set in LOS
                                  and reads 0 from cycle R + 3 of the phase step that
                                  leaves LOS until that step sets it
    0x00C   CMD_STATUS    RO      [0] PENDING, [13:8] N_NEW, [23:16] APPLY_SEQ
@@ -1743,11 +1817,12 @@ resource is listed below.
    while a phase is forced off            fault, LOS, OFF or a cleared GATE_EN leaves
                                           the staged duties unchanged
    clearing CTRL.EN during a servo        the update is abandoned and the state goes
-   update                                 to OFF. A frequency step is abandoned when
-                                          the state reads OFF before its step cycle
-                                          S. When OFF begins in S, S + 1 or S + 2,
-                                          the carrier still moves by the step, and
-                                          no calibration run starts
+   update                                 to OFF. A frequency step or an acquire
+                                          step is abandoned when the state reads OFF
+                                          before its step cycle S. When OFF begins
+                                          in S, S + 1 or S + 2, the carrier still
+                                          moves by the step, and no calibration run
+                                          starts
    write of a gain, I_MAX, P_NOM or       the update in progress may use the old or
    RECIP during a servo update            the new value of each field; the next
                                           update uses the new values
