@@ -16,6 +16,7 @@ vp_sync_acq.sv
 vp_sync_state.sv
 vp_sync_window.sv
 vp_frame_recip_rom.sv
+vp_fit_gain_rom.sv
 vp_servo.sv
 vp_planner_target.sv
 vp_planner.sv
