@@ -148,12 +148,28 @@ package vp_pkg;
 
   typedef logic [STEP_ADJ_W-1:0] step_adj_t;
 
+  // Fit index j of the acquisition, held at its largest code. The gains stop
+  // falling at FIT_LAST, and lock needs FIT_MIN.
+  localparam int unsigned FIT_W = 6;
+  localparam int unsigned FIT_LAST = 48;
+  localparam int unsigned FIT_MIN = 11;
+
+  typedef logic [FIT_W-1:0] fit_t;
+
+  // Valley count n from the window's boundary to the report
+  localparam int unsigned VALLEY_W = 11;
+
+  typedef logic [VALLEY_W-1:0] valley_t;
+
   typedef struct packed {
     servo_job_e kind;
     logic       fstep;
     logic       restep;
     logic       handover;
     logic       lock_last;
+    fit_t       fit;
+    valley_t    valleys;
+    logic       early;
     gain_adj_t  gain_adj;
     step_adj_t  kp_adj;
     step_adj_t  ki_adj;
@@ -167,6 +183,7 @@ package vp_pkg;
   typedef struct packed {
     logic               stepped;
     logic               fstep;
+    logic               acq_step;
     stime_t             step_val;
     stime_t             e_full;
     logic signed [31:0] integ;
