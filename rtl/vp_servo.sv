@@ -15,6 +15,9 @@ module vp_servo
     input cfg_t cfg_i,
     input logic off_i,
 
+    // A reference valley is committed and not yet passed
+    input logic committed_i,
+
     // Job from the window
     input logic       req_valid_i,
     input servo_req_t req_i,
@@ -49,12 +52,26 @@ module vp_servo
   localparam int unsigned CORR_MUL_SHIFT = 22;
   localparam int unsigned CF_SHIFT = CORR_FRAC - FINE_W;
   localparam int unsigned FREQ_I_SHIFT = INTEG_W - FREQ_W;
+  localparam int unsigned DIFF_W = INTEG_W + 1;
+  localparam int unsigned PHASE_GAIN_W = 17;
+  localparam int unsigned SLOPE_GAIN_W = 18;
+  localparam int unsigned DRIFT_W = DIFF_W - 16;
+  localparam int unsigned DW_W = 30;
+  localparam int unsigned CARRY_W = 24;
+  localparam int unsigned FRAME_LEN_W = 9;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned THRESH_W = 16;
 
-  // Frequency step: I grows by e / 2M, the drift of two frames, as a gain of
-  // R(M) shifted by 18 + L_M
+  // Frequency and acquire steps: I grows by g e shifted by 18 + L_M, with
+  // g = R(M) or g = (B_j R(M)) >> 18
   localparam logic [SHIFT_W-1:0] FSTEP_SHIFT = SHIFT_W'(18);
+  localparam int unsigned RECIP_BASE = 17;
+
+  // Step arithmetic shifts and rounding
+  localparam int unsigned PHASE_SHIFT = 17;
+  localparam int unsigned DRIFT_SHIFT = 16;
+  localparam int unsigned VALLEY_SHIFT = 8;
+  localparam logic [DW_W-1:0] VALLEY_HALF = DW_W'(1 << (VALLEY_SHIFT - 1));
 
   // Step-down of the lock-completing update, KP / 2 and KI / 2
   localparam step_adj_t LOCK_KP_ADJ = step_adj_t'(1);
@@ -82,7 +99,13 @@ module vp_servo
     SV_P_HIGH    = 5'd13,
     SV_KP_LOW    = 5'd14,
     SV_KP_HIGH   = 5'd15,
-    SV_FINISH    = 5'd16
+    SV_FINISH    = 5'd16,
+    SV_STEP_WAIT = 5'd18,
+    SV_STAGE     = 5'd19,
+    SV_CF_MUL    = 5'd20,
+    SV_CF_WAIT   = 5'd21,
+    SV_CF_PROD   = 5'd22,
+    SV_CF_ADD    = 5'd23
   } servo_state_e;
 
   // ===========================================================================
@@ -134,9 +157,10 @@ module vp_servo
   // only 2, and its upper bit equals that of c_i, so synthesis keeps one of its
   // three bits.
   localparam int unsigned ADJ_KEPT_FLOPS = GAIN_ADJ_W - 1 + 1 + STEP_ADJ_W;
+  localparam int unsigned STEP_FLOPS = FIT_W + VALLEY_W + 3 + MUL_A_W + DRIFT_W + DW_W + CARRY_W;
   localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
-      ADJ_KEPT_FLOPS + 2;
-  localparam int unsigned RESULT_FLOPS = 4 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 4;
+      ADJ_KEPT_FLOPS + 2 + STEP_FLOPS;
+  localparam int unsigned RESULT_FLOPS = 2 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 5;
   localparam int unsigned GATED_FLOPS = MUL_FLOPS + SEQ_FLOPS + WORK_FLOPS + RESULT_FLOPS;
 
   servo_state_e state_d;
@@ -167,9 +191,9 @@ module vp_servo
   servo_job_e               kind_d;
   servo_job_e               kind_q;
   logic                     fstep_q;
+  logic                     acq_step_q;
+  logic                     slope_step;
   logic                     handover_q;
-  stime_t                   drift_q;
-  stime_t                   e_last_q;
   logic                     big_prev_q;
   logic                     restep_q;
   gain_adj_t                adj_q;
@@ -185,11 +209,32 @@ module vp_servo
       .mant_o   (fstep_mant)
   );
 
+  // A_j and B_j of the acquire step
+  fit_t                       fit_q;
+  valley_t                    valleys_q;
+  logic                       early_q;
+  logic                       jump_q;
+  logic                       old_word_q;
+  logic    [PHASE_GAIN_W-1:0] phase_gain;
+  logic    [SLOPE_GAIN_W-1:0] slope_gain;
+  logic    [     MUL_A_W-1:0] slope_q;
+
+  vp_fit_gain_rom u_fit_gain (
+      .fit_i       (fit_q),
+      .phase_gain_o(phase_gain),
+      .slope_gain_o(slope_gain)
+  );
+
+  // Both steps with the step arithmetic stage I, P and y
+  assign slope_step = fstep_q | acq_step_q;
+
   // L_M = ceil(log2 M), the bit length of M - 1, with code 0 as M = 256
   logic [7:0] frame_m_less;
   gain_adj_t frame_log2;
+  logic [FRAME_LEN_W-1:0] frame_len;
 
   assign frame_m_less = cfg_i.frame_m - 1'b1;
+  assign frame_len = (cfg_i.frame_m == '0) ? FRAME_LEN_W'(256) : FRAME_LEN_W'(cfg_i.frame_m);
 
   always_comb begin
     frame_log2 = '0;
@@ -203,12 +248,18 @@ module vp_servo
     end
   end
 
-  // The frequency step replaces the integral gain and has no proportional term
+  // A step replaces the integral gain by g and has no proportional term
+  logic signed [MUL_P_W-1:0] mul_p;
+
   always_comb begin
     gain_i = (kind_q == SJ_ACQ || handover_q) ? cfg_i.ki_acq : cfg_i.ki_trk;
     gain_p = (kind_q == SJ_ACQ || handover_q) ? cfg_i.kp_acq : cfg_i.kp_trk;
     if (fstep_q) begin
       gain_i.mant  = fstep_mant;
+      gain_i.shift = FSTEP_SHIFT;
+      gain_p.mant  = '0;
+    end else if (acq_step_q) begin
+      gain_i.mant  = slope_q;
       gain_i.shift = FSTEP_SHIFT;
       gain_p.mant  = '0;
     end
@@ -234,6 +285,7 @@ module vp_servo
   logic signed [ FREQ_W-1:0] freq_q;
   logic signed [INTEG_W-1:0] integ_new_q;
   stime_t                    err_q;
+  logic        [ CORR_W-1:0] corr_q;
   logic                      mul_load;
   logic        [MUL_A_W-1:0] mul_a_d;
   logic        [MUL_A_W-1:0] mul_a_q;
@@ -241,9 +293,15 @@ module vp_servo
   logic signed [MUL_B_W-1:0] mul_b_q;
   logic                      mul_valid_q;
   logic                      mul_valid_out;
-  logic signed [MUL_P_W-1:0] mul_p;
+  logic signed [ DIFF_W-1:0] integ_diff;
 
   assign accept = req_valid_i & (state_q == SV_IDLE) & !off_i;
+
+  // I' - I of a step, 33 bits. Its top 17 bits are w, which needs no
+  // saturation.
+  logic signed [DRIFT_W-1:0] drift_q;
+
+  assign integ_diff = DIFF_W'(integ_new_q) - DIFF_W'(integ_q);
 
   always_comb begin
     mul_load = 1'b0;
@@ -257,23 +315,60 @@ module vp_servo
           mul_b_d  = freq_q;
         end
       end
+      SV_CORR_WAIT: begin
+        // B_j (R(M) - 2^17), because R(M) itself does not fit a signed operand
+        if (kind_q == SJ_ACQ) begin
+          mul_load = 1'b1;
+          mul_a_d  = slope_gain;
+          mul_b_d  = MUL_B_W'(fstep_mant[RECIP_BASE-1:0]);
+        end
+      end
       SV_KI_MUL: begin
         mul_load = 1'b1;
         mul_a_d  = gain_i.mant;
-        mul_b_d  = saturate_err(fstep_q ? drift_q : err_q);
+        mul_b_d  = saturate_err(err_q);
+      end
+      SV_KI_WAIT: begin
+        if (acq_step_q) begin
+          mul_load = 1'b1;
+          mul_a_d  = MUL_A_W'(phase_gain);
+          mul_b_d  = saturate_err(err_q);
+        end
       end
       SV_I_HIGH: begin
         mul_load = 1'b1;
         mul_a_d  = gain_p.mant;
         mul_b_d  = saturate_err(err_q);
       end
-      SV_P_HIGH: begin
-        // I fits 32 bits, so its top 18 bits need no saturation
-        if (kind_q != SJ_HOLD) begin
+      SV_P_LOW: begin
+        if (slope_step) begin
           mul_load = 1'b1;
           mul_a_d  = cfg_i.recip.mant;
           mul_b_d  = integ_new_q[INTEG_W-1:FREQ_I_SHIFT];
         end
+      end
+      SV_P_HIGH: begin
+        // I fits 32 bits, so its top 18 bits need no saturation
+        if (kind_q != SJ_HOLD && !slope_step) begin
+          mul_load = 1'b1;
+          mul_a_d  = cfg_i.recip.mant;
+          mul_b_d  = integ_new_q[INTEG_W-1:FREQ_I_SHIFT];
+        end
+      end
+      SV_STEP_WAIT: begin
+        mul_load = 1'b1;
+        mul_a_d  = MUL_A_W'(valleys_q);
+        mul_b_d  = MUL_B_W'(drift_q);
+      end
+      SV_STAGE: begin
+        mul_load = 1'b1;
+        mul_a_d  = MUL_A_W'(frame_len);
+        mul_b_d  = MUL_B_W'(drift_q);
+      end
+      SV_CF_MUL: begin
+        mul_load = 1'b1;
+        mul_a_d  = corr_q[CORR_W-1:CORR_SHIFT];
+        mul_b_d  = freq_q;
       end
       default: ;
     endcase
@@ -316,11 +411,11 @@ module vp_servo
 
   always_ff @(posedge clk_gated) begin
     if (state_q == SV_KI_PROD) begin
-      shift_q <= fstep_q ? shift_sum(gain_i.shift, frame_log2, '0) :
+      shift_q <= slope_step ? shift_sum(gain_i.shift, frame_log2, '0) :
           shift_sum(gain_i.shift, adj_q, ki_adj_q);
     end else if (state_q == SV_P_LOW) begin
       shift_q <= shift_sum(gain_p.shift, adj_q, kp_adj_q);
-    end else if (state_q == SV_KP_HIGH) begin
+    end else if (state_q == SV_KP_HIGH || state_q == SV_STEP_WAIT) begin
       shift_q <= cfg_i.recip.shift;
     end
   end
@@ -330,12 +425,36 @@ module vp_servo
   assign term = scale_term(mul_p, shift_q);
 
   // ===========================================================================
+  // Step sums
+  // ===========================================================================
+
+  // Sums of the product register, each formed in its own state: g, and
+  // d w + 2^7 with d = n + 1 when the first valley after the report took the
+  // old word
+  logic        [  MUL_A_W:0] slope_sum;
+  logic signed [   DW_W-1:0] mul_low;
+  logic signed [   DW_W-1:0] drift_sum;
+  logic signed [   DW_W-1:0] drift_sum_q;
+  logic signed [CARRY_W-1:0] frame_carry_q;
+  logic signed [CARRY_W-1:0] frame_carry_d;
+  logic                      carry_due;
+  logic        [ VALLEY_W:0] periods_old;
+
+  assign mul_low = mul_p[DW_W-1:0];
+  assign slope_sum = (MUL_A_W + 1)'(mul_p[MUL_P_W-2:RECIP_BASE]) + (MUL_A_W + 1)'(slope_gain);
+  assign drift_sum = mul_low + (old_word_q ? DW_W'(drift_q) : '0) + VALLEY_HALF;
+
+  // The carry, ((d - M) w + 2^7) >>> 8, is d w + 2^7 less M w
+  assign periods_old = {1'b0, valleys_q} + (VALLEY_W + 1)'(old_word_q);
+  assign carry_due = periods_old > (VALLEY_W + 1)'(frame_len);
+  assign frame_carry_d = carry_due ? CARRY_W'((drift_sum_q - mul_low) >>> VALLEY_SHIFT) : '0;
+
+  // ===========================================================================
   // Correction to local fine steps
   // ===========================================================================
 
-  logic        [CORR_W-1:0] corr_q;
-  logic signed [ LOC_W-1:0] loc_rounded;
-  logic signed [ LOC_W-1:0] cf_d;
+  logic signed [LOC_W-1:0] loc_rounded;
+  logic signed [LOC_W-1:0] cf_d;
 
   // Rounded down, which cancels the half step of the truncated timestamp
   assign loc_rounded = LOC_W'(corr_q) + LOC_W'(mul_p >>> CORR_MUL_SHIFT);
@@ -455,23 +574,26 @@ module vp_servo
   assign err_low = {1'b0, err_mag[THRESH_W:0]} + (THRESH_W + 2)'(err_q[TIME_W-1]);
   assign err_big = (err_mag[TIME_W-1:THRESH_W+1] != '0) || (err_low >= step_thresh);
 
-  // An acquire update over the threshold is a re-step, or a frequency step when
-  // the accepted frame before it was a re-step on the threshold too
+  // An acquire update with a correction jump is a re-step. One over the
+  // threshold is a re-step too, or a frequency step when the accepted frame
+  // before it was a re-step on the threshold. Below it, the update that
+  // completes the lock takes the first hand-over pair, and every other one
+  // becomes an acquire step.
+  logic acq_check;
   logic to_restep;
   logic to_fstep;
   logic err_lock;
   logic lock_pair;
+  logic to_acq_step;
 
-  assign to_restep = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q && err_big &&
-      !big_prev_q;
-  assign to_fstep = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q && err_big &&
-      big_prev_q;
+  assign acq_check = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q;
+  assign to_restep = acq_check && (jump_q || (err_big && !big_prev_q));
+  assign to_fstep = acq_check && !jump_q && err_big && big_prev_q;
 
-  // The acquire update that completes the lock takes the first hand-over pair
   assign err_lock = (err_mag[TIME_W-1:THRESH_W+1] == '0) &&
       (err_low < (THRESH_W + 2)'(cfg_i.lock_thresh));
-  assign lock_pair = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q && lock_last_q &&
-      err_lock;
+  assign lock_pair = acq_check && !jump_q && lock_last_q && err_lock;
+  assign to_acq_step = acq_check && !jump_q && !err_big && !(lock_last_q && err_lock);
 
   // ===========================================================================
   // Sequencer
@@ -500,9 +622,15 @@ module vp_servo
       SV_I_HIGH: state_d = SV_I_CLAMP;
       SV_I_CLAMP: state_d = SV_P_LOW;
       SV_P_LOW: state_d = SV_P_HIGH;
-      SV_P_HIGH: state_d = (kind_q == SJ_HOLD) ? SV_FINISH : SV_KP_LOW;
+      SV_P_HIGH: state_d = slope_step ? SV_STEP_WAIT : (kind_q == SJ_HOLD) ? SV_FINISH : SV_KP_LOW;
       SV_KP_LOW: state_d = SV_KP_HIGH;
       SV_KP_HIGH: state_d = SV_FINISH;
+      SV_STEP_WAIT: state_d = SV_STAGE;
+      SV_STAGE: state_d = SV_CF_MUL;
+      SV_CF_MUL: state_d = SV_CF_WAIT;
+      SV_CF_WAIT: state_d = SV_CF_PROD;
+      SV_CF_PROD: state_d = SV_CF_ADD;
+      SV_CF_ADD: state_d = SV_FINISH;
       SV_FINISH: state_d = SV_IDLE;
       default: state_d = SV_IDLE;
     endcase
@@ -518,11 +646,8 @@ module vp_servo
   // the state decode off their carry chains
   logic err_load_d;
   logic err_load_q;
-  logic drift_load_d;
-  logic drift_load_q;
 
   assign err_load_d = (accept && req_i.kind != SJ_HOLD) || (state_q == SV_CORR_ADD);
-  assign drift_load_d = (state_q == SV_ERR) && (kind_q == SJ_ACQ || restep_q);
 
   assign slice_en_d = state_d inside {SV_I_LOW, SV_I_HIGH, SV_P_LOW, SV_P_HIGH, SV_KP_LOW,
                                       SV_KP_HIGH};
@@ -533,8 +658,8 @@ module vp_servo
   // ===========================================================================
 
   // The request is registered as it comes. One subtractor without an operand
-  // select forms ts - Zf and then e_full, because sub_q holds Zf first and
-  // c_f from SV_CORR_ADD on.
+  // select forms ts - Zf and then e_full, because sub_q holds Zf first, c_f
+  // from SV_CORR_ADD on, and c_f' of a step from SV_CF_ADD on.
   time_t sub_q;
   time_t err_diff;
 
@@ -542,7 +667,7 @@ module vp_servo
 
   always_ff @(posedge clk_gated) begin
     if (accept) begin
-      err_q <= req_i.ts;
+      err_q <= req_i.ts + time_t'(frame_carry_q);
       sub_q <= req_i.ref_time;
       corr_q <= req_i.corr;
       adj_q <= req_i.gain_adj;
@@ -550,6 +675,10 @@ module vp_servo
       ki_adj_q <= req_i.ki_adj;
       lock_last_q <= req_i.lock_last;
       handover_q <= req_i.handover && (req_i.kind == SJ_TRK);
+      fit_q <= req_i.fit;
+      valleys_q <= req_i.valleys;
+      early_q <= req_i.early;
+      jump_q <= req_i.restep && (req_i.kind == SJ_ACQ);
     end else if (err_load_q) begin
       err_q <= err_diff;
     end
@@ -559,8 +688,24 @@ module vp_servo
       ki_adj_q <= LOCK_KI_ADJ;
     end
 
-    if (state_q == SV_CORR_ADD) begin
+    if (state_q == SV_CORR_ADD || state_q == SV_CF_ADD) begin
       sub_q <= TIME_W'(cf_d);
+    end
+
+    // g of an acquire step, (B_j (R(M) - 2^17) + B_j 2^17) >> 18
+    if (state_q == SV_ERR) begin
+      slope_q <= slope_sum[MUL_A_W:1];
+    end
+
+    // w, d w + 2^7 and the word of the first valley after the report
+    if (state_q == SV_P_HIGH) begin
+      drift_q <= integ_diff[DIFF_W-1:DRIFT_SHIFT];
+    end
+    if (state_q == SV_CF_MUL) begin
+      old_word_q <= early_q || committed_i;
+    end
+    if (state_q == SV_CF_WAIT) begin
+      drift_sum_q <= drift_sum;
     end
 
     acc_q <= acc_d;
@@ -570,11 +715,6 @@ module vp_servo
       ovf_q <= slice_ovf;
     end else if (slice_en_q) begin
       carry_q <= slice_sum[SLICE_W];
-    end
-
-    // Drift since the last loop update, for re-steps and frequency steps
-    if (drift_load_q) begin
-      drift_q <= err_q - e_last_q;
     end
 
     if (accept) begin
@@ -590,29 +730,43 @@ module vp_servo
 
   stime_t e_full_q;
   stime_t step_val_q;
+  stime_t step_first;
+  stime_t step_valley;
   logic   fstepped_q;
+  logic   acq_stepped_q;
   logic   thr_step_q;
   logic   step_q;
   logic   stepped_q;
+
+  // The step is summed in step_val_q as u + c_f, then + v, then - c_f'. The
+  // sum is read only with step_o and done_o, after its last term.
+  logic   phase_round;
+
+  assign phase_round = acq_step_q & mul_p[PHASE_SHIFT-1];
+  assign step_first = (acq_step_q ? stime_t'(mul_p >>> PHASE_SHIFT) : err_q) + stime_t'(sub_q) +
+      stime_t'(phase_round);
+  assign step_valley = step_val_q +
+      {{(TIME_W - DW_W + VALLEY_SHIFT) {drift_sum_q[DW_W-1]}}, drift_sum_q[DW_W-1:VALLEY_SHIFT]};
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SV_IDLE;
       slice_en_q <= 1'b0;
       err_load_q <= 1'b0;
-      drift_load_q <= 1'b0;
       slice_high_q <= 1'b0;
       kind_q <= SJ_STEP;
       fstep_q <= 1'b0;
+      acq_step_q <= 1'b0;
       stepped_q <= 1'b0;
       off_q <= 1'b1;
       done_q <= 1'b0;
       step_q <= 1'b0;
       e_full_q <= '0;
-      e_last_q <= '0;
+      frame_carry_q <= '0;
       step_val_q <= '0;
       restep_q <= 1'b0;
       fstepped_q <= 1'b0;
+      acq_stepped_q <= 1'b0;
       thr_step_q <= 1'b0;
       big_prev_q <= 1'b0;
       integ_q <= '0;
@@ -622,58 +776,74 @@ module vp_servo
       state_q <= state_d;
       slice_en_q <= slice_en_d;
       err_load_q <= err_load_d;
-      drift_load_q <= drift_load_d;
       slice_high_q <= slice_high_d;
       kind_q <= kind_d;
       if (accept) begin
         fstep_q <= req_i.fstep && (req_i.kind == SJ_ACQ);
+        acq_step_q <= 1'b0;
         restep_q <= req_i.restep && (req_i.kind == SJ_STEP);
         thr_step_q <= 1'b0;
       end else if (to_restep) begin
         restep_q   <= 1'b1;
-        thr_step_q <= 1'b1;
+        thr_step_q <= !jump_q;
       end else if (to_fstep) begin
         fstep_q <= 1'b1;
+      end else if (to_acq_step) begin
+        acq_step_q <= 1'b1;
       end
       off_q  <= off_i;
       done_q <= 1'b0;
       step_q <= 1'b0;
 
+      // Partial sums of the step
+      if (state_q == SV_I_LOW && slope_step) begin
+        step_val_q <= step_first;
+      end
+      if (state_q == SV_CF_PROD) begin
+        step_val_q <= step_valley;
+      end
+
+      // Carry of a step to the next job, which clears it
+      if (accept || off_i) begin
+        frame_carry_q <= '0;
+      end else if (state_q == SV_CF_PROD) begin
+        frame_carry_q <= frame_carry_d;
+      end
+
       if (off_i) begin
         integ_q <= '0;
         freq_q <= '0;
-        e_last_q <= '0;
         big_prev_q <= 1'b0;
         period_q <= cfg_i.p_nom;
       end else if (off_q) begin
         period_q <= cfg_i.p_nom;
+      end else if (state_q == SV_STAGE) begin
+        // A step stages its word ahead of the step value
+        integ_q  <= integ_new_q;
+        period_q <= period_clamped;
+        freq_q   <= scale_freq(mul_p, shift_q);
       end else if (state_q == SV_FINISH) begin
         done_q <= 1'b1;
         if (kind_q != SJ_HOLD) begin
           e_full_q <= err_q;
         end
 
-        // Re-steps and frequency steps move by the drift only, so the loop
-        // keeps the error of its last update. A phase step leaves none.
-        step_val_q <= (restep_q || fstep_q) ? drift_q : err_q;
-        if (kind_q == SJ_STEP && !restep_q) begin
-          e_last_q <= '0;
-        end else if (kind_q inside {SJ_ACQ, SJ_TRK} && !fstep_q) begin
-          e_last_q <= err_q;
-        end
+        // A phase step and a re-step move by e_full
+        step_val_q <= slope_step ? step_val_q - sub_q : err_q;
         if (kind_q != SJ_HOLD) begin
           big_prev_q <= thr_step_q;
         end
-        stepped_q  <= (kind_q == SJ_STEP) || fstep_q;
+        stepped_q <= (kind_q == SJ_STEP) || slope_step;
         fstepped_q <= fstep_q;
-        if (kind_q == SJ_STEP || fstep_q) begin
+        acq_stepped_q <= acq_step_q;
+        if (kind_q == SJ_STEP || slope_step) begin
           step_q <= 1'b1;
         end
-        if (kind_q != SJ_STEP) begin
+        if (kind_q != SJ_STEP && !slope_step) begin
           integ_q  <= integ_new_q;
           period_q <= period_clamped;
         end
-        if (kind_q inside {SJ_ACQ, SJ_TRK}) begin
+        if (kind_q inside {SJ_ACQ, SJ_TRK} && !slope_step) begin
           freq_q <= scale_freq(mul_p, shift_q);
         end
       end
@@ -702,6 +872,7 @@ module vp_servo
 
   assign res_o.stepped = stepped_q;
   assign res_o.fstep = fstepped_q;
+  assign res_o.acq_step = acq_stepped_q;
   assign res_o.step_val = step_val_q;
   assign res_o.e_full = e_full_q;
   assign res_o.integ = integ_q;
@@ -733,6 +904,8 @@ module vp_servo
     cfg_i.cal_retry,
     cfg_i.cal_timeout,
     cfg_i.hop_default,
+    integ_diff[DRIFT_SHIFT-1:0],
+    slope_sum[0],
     mul_valid_out
   };
 
@@ -745,8 +918,11 @@ module vp_servo
   logic slice_state;
   logic slice_high_state;
 
-  assign product_due = (state_q inside {SV_CORR_ADD, SV_KI_TERM}) ||
-      (state_q inside {SV_P_HIGH, SV_FINISH} && kind_q inside {SJ_ACQ, SJ_TRK});
+  assign product_due = (state_q inside {SV_CORR_ADD, SV_KI_TERM, SV_STAGE, SV_CF_WAIT, SV_CF_PROD,
+                                        SV_CF_ADD}) ||
+      (state_q == SV_ERR && kind_q == SJ_ACQ) || (state_q == SV_I_LOW && acq_step_q) ||
+      (state_q == SV_P_HIGH && kind_q inside {SJ_ACQ, SJ_TRK}) ||
+      (state_q == SV_FINISH && kind_q inside {SJ_ACQ, SJ_TRK} && !slope_step);
   assign slice_state = state_q inside {SV_I_LOW, SV_I_HIGH, SV_P_LOW, SV_P_HIGH, SV_KP_LOW,
                                        SV_KP_HIGH};
   assign slice_high_state = state_q inside {SV_I_HIGH, SV_P_HIGH, SV_KP_HIGH};
@@ -755,8 +931,10 @@ module vp_servo
   `VP_ASSERT(ReqOnlyWhenIdle, req_valid_i |-> !busy_o, clk_i, rst_ni)
   `VP_ASSERT(DoneInTime, accept |-> ##[1:SERVO_MAX_CYCLES] (done_o || off_i), clk_i, rst_ni)
   `VP_ASSERT(DonePulse, done_o |=> !done_o, clk_i, rst_ni)
-  `VP_ASSERT(StepOnlyForStep, step_o |-> done_o && (kind_q == SJ_STEP || fstep_q), clk_i, rst_ni)
+  `VP_ASSERT(StepOnlyForStep, step_o |-> done_o && (kind_q == SJ_STEP || slope_step), clk_i, rst_ni)
   `VP_ASSERT(FstepOnlyAcq, fstep_q && busy_o |-> kind_q == SJ_ACQ, clk_i, rst_ni)
+  `VP_ASSERT(AcqStepOnlyAcq, acq_step_q && busy_o |-> kind_q == SJ_ACQ && !fstep_q, clk_i, rst_ni)
+  `VP_ASSERT(AcqStepWithoutLock, lock_pair |-> !to_acq_step, clk_i, rst_ni)
   `VP_ASSERT(IntegInRange,
              state_q == SV_I_CLAMP |-> integ_clamped <= integ_max && integ_clamped >= integ_min,
              clk_i, rst_ni)
