@@ -1,5 +1,5 @@
 // =============================================================================
-// vp_sync_acq.sv : acquisition steps, gain shift and frequency settling
+// vp_sync_acq.sv : acquisition steps, fit index, gain shift and settling
 // =============================================================================
 
 `include "vp_assert.svh"
@@ -12,13 +12,18 @@ module vp_sync_acq
     input logic test_en_i,
 
     // Configuration
-    input logic [7:0] frame_m_i,
+    input logic [ 7:0] frame_m_i,
+    input logic [15:0] lock_thresh_i,
 
     // Time base at the report
     input logic judge_i,
     input seq_t seq_i,
     input logic [7:0] pidx_i,
     input seq_t win_seq_i,
+    input logic valley_i,
+    input logic committed_i,
+    input corr_t corr_i,
+    input logic corr_take_i,
 
     // Steps and results from the sync state machine
     input logic phase_step_i,
@@ -27,8 +32,7 @@ module vp_sync_acq
     input logic fstep_miss_i,
     input logic fstep_done_i,
     input logic fstep_first_i,
-    input logic restep_take_i,
-    input logic window_miss_i,
+    input logic fit_advance_i,
     input logic trk_result_i,
     input logic lock_i,
     input logic clear_i,
@@ -37,7 +41,11 @@ module vp_sync_acq
     // Acquisition state
     output logic      fwait_o,
     output logic      fstep_due_o,
-    output logic      restep_due_o,
+    output fit_t      fit_o,
+    output logic      fit_ready_o,
+    output valley_t   valleys_o,
+    output logic      early_o,
+    output logic      corr_jump_o,
     output logic      freq_settled_o,
     output logic      cal_go_o,
     output logic      handover_o,
@@ -55,37 +63,48 @@ module vp_sync_acq
   localparam int unsigned LEN_W = 4;
   localparam int unsigned HAND_W = 5;
   localparam logic [HAND_W-1:0] HAND_LAST = HAND_W'(31);
+  localparam fit_t FIT_MAX = '1;
+  localparam fit_t FIT_FSTEP = fit_t'(3);
+  localparam int unsigned JUMP_W = CORR_W + 1;
+  localparam int unsigned JUMP_SHIFT = CORR_FRAC - FINE_W;
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  logic              fwait_q;
-  logic              fwait_d;
-  logic              fstep_due_q;
-  logic              fstep_due_d;
-  logic              restep_due_q;
-  logic              restep_due_d;
-  logic              freq_q;
-  logic              freq_d;
-  logic              cal_go_q;
-  logic              cal_go_d;
-  logic [HAND_W-1:0] hand_q;
-  logic [HAND_W-1:0] hand_d;
-  logic              hand_on_q;
-  logic              hand_on_d;
-  logic              stage_q;
-  logic [ SUM_W-1:0] frames_q;
-  logic [   M_W-1:0] pidx_one_q;
-  logic [ LEN_W-1:0] len_q;
+  logic                 fwait_q;
+  logic                 fwait_d;
+  logic                 fstep_due_q;
+  logic                 fstep_due_d;
+  fit_t                 fit_q;
+  fit_t                 fit_d;
+  logic                 freq_q;
+  logic                 freq_d;
+  logic                 cal_go_q;
+  logic                 cal_go_d;
+  logic    [HAND_W-1:0] hand_q;
+  logic    [HAND_W-1:0] hand_d;
+  logic                 hand_on_q;
+  logic                 hand_on_d;
+  logic                 stage_q;
+  logic    [ SUM_W-1:0] frames_q;
+  logic    [   M_W-1:0] pidx_one_q;
+  logic    [ LEN_W-1:0] len_q;
+  valley_t              valleys_q;
+  logic                 valley_q;
+  logic                 early_q;
+  corr_t                corr_prev_q;
+  logic                 jump_q;
 
   // verilog_format: off
-  localparam int unsigned STEP_FLOPS   = $bits(fwait_q) + $bits(fstep_due_q) + $bits(restep_due_q) +
+  localparam int unsigned STEP_FLOPS   = $bits(fwait_q) + $bits(fstep_due_q) + $bits(fit_q) +
                                          $bits(freq_q) + $bits(cal_go_q) + $bits(hand_q) +
                                          $bits(hand_on_q);
   localparam int unsigned SPAN_FLOPS   = $bits(stage_q) + $bits(frames_q) + $bits(pidx_one_q) +
-                                         $bits(len_q);
-  localparam int unsigned GATED_FLOPS  = STEP_FLOPS + SPAN_FLOPS;
+                                         $bits(len_q) + $bits(valleys_q) + $bits(valley_q) +
+                                         $bits(early_q);
+  localparam int unsigned JUMP_FLOPS   = $bits(corr_prev_q) + $bits(jump_q);
+  localparam int unsigned GATED_FLOPS  = STEP_FLOPS + SPAN_FLOPS + JUMP_FLOPS;
   // verilog_format: on
 
   // ===========================================================================
@@ -126,6 +145,31 @@ module vp_sync_acq
     return len;
   endfunction
 
+  // ===========================================================================
+  // Fit index
+  // ===========================================================================
+
+  // j of the window being decided, one past the last
+  fit_t fit_next;
+
+  assign fit_next = (fit_q == FIT_MAX) ? FIT_MAX : fit_q + 1'b1;
+
+  // ===========================================================================
+  // Correction jump
+  // ===========================================================================
+
+  // |corr - corr_prev| >= LOCK_THRESH in correction units, with both
+  // differences formed side by side
+  logic [JUMP_W-1:0] jump_thresh;
+  logic [JUMP_W-1:0] corr_up;
+  logic [JUMP_W-1:0] corr_down;
+  logic              corr_jump;
+
+  assign jump_thresh = JUMP_W'(lock_thresh_i) << JUMP_SHIFT;
+  assign corr_up = {1'b0, corr_i} - {1'b0, corr_prev_q};
+  assign corr_down = {1'b0, corr_prev_q} - {1'b0, corr_i};
+  assign corr_jump = (!corr_up[JUMP_W-1] && (corr_up >= jump_thresh)) ||
+      (!corr_down[JUMP_W-1] && (corr_down >= jump_thresh));
 
   // ===========================================================================
   // Steps and settling
@@ -134,7 +178,7 @@ module vp_sync_acq
   always_comb begin
     fwait_d = fwait_q;
     fstep_due_d = fstep_due_q;
-    restep_due_d = restep_due_q;
+    fit_d = fit_q;
     freq_d = freq_q;
     cal_go_d = cal_go_q;
     hand_d = hand_q;
@@ -153,8 +197,10 @@ module vp_sync_acq
     // the frequency step, over the drift of two frames
     if (phase_step_i) begin
       fwait_d = 1'b1;
-      restep_due_d = 1'b0;
-      freq_d = 1'b0;
+      fit_d   = fit_t'(1);
+      freq_d  = 1'b0;
+    end else if (fit_advance_i) begin
+      fit_d = fit_next;
     end
 
     if (fwait_take_i) begin
@@ -167,14 +213,10 @@ module vp_sync_acq
       fstep_due_d = 1'b0;
     end
 
-    // The frame of the first window after a frequency step re-steps
-    if (restep_take_i || window_miss_i) begin
-      restep_due_d = 1'b0;
-    end
-
-    // Settled by the frequency step that follows a phase step
+    // Settled by the frequency step that follows a phase step. Every
+    // frequency step starts the fit again at j = 3.
     if (fstep_done_i) begin
-      restep_due_d = 1'b1;
+      fit_d = FIT_FSTEP;
       if (fstep_first_i) begin
         freq_d   = 1'b1;
         cal_go_d = 1'b1;
@@ -184,7 +226,7 @@ module vp_sync_acq
     if (clear_i) begin
       fwait_d = 1'b0;
       fstep_due_d = 1'b0;
-      restep_due_d = 1'b0;
+      fit_d = '0;
       freq_d = 1'b0;
       hand_on_d = 1'b0;
     end
@@ -198,10 +240,12 @@ module vp_sync_acq
   logic             clk_gated;
   logic [SUM_W-1:0] span;
 
-  assign span = frames_q + SUM_W'(pidx_one_q);
+  // The period index at the judgement already counts a valley in the cycle
+  // after the report, which n leaves out
+  assign span = frames_q + SUM_W'(pidx_one_q) - SUM_W'(valley_q);
 
   assign gate_en = judge_i || stage_q || phase_step_i || fwait_take_i || fstep_take_i || fstep_miss_i ||
-      fstep_done_i || restep_take_i || window_miss_i || trk_result_i || lock_i || clear_i ||
+      fstep_done_i || fit_advance_i || corr_take_i || trk_result_i || lock_i || clear_i ||
       (off_i && cal_go_q);
 
   vp_clock_gate #(
@@ -217,7 +261,7 @@ module vp_sync_acq
     if (!rst_ni) begin
       fwait_q <= 1'b0;
       fstep_due_q <= 1'b0;
-      restep_due_q <= 1'b0;
+      fit_q <= '0;
       freq_q <= 1'b0;
       cal_go_q <= 1'b0;
       hand_q <= '0;
@@ -226,10 +270,15 @@ module vp_sync_acq
       frames_q <= '0;
       pidx_one_q <= '0;
       len_q <= '0;
+      valleys_q <= '0;
+      valley_q <= 1'b0;
+      early_q <= 1'b0;
+      corr_prev_q <= '0;
+      jump_q <= 1'b0;
     end else begin
       fwait_q <= fwait_d;
       fstep_due_q <= fstep_due_d;
-      restep_due_q <= restep_due_d;
+      fit_q <= fit_d;
       freq_q <= freq_d;
       cal_go_q <= cal_go_d && !off_i;
       hand_q <= hand_d;
@@ -238,9 +287,16 @@ module vp_sync_acq
       if (judge_i) begin
         frames_q   <= seq_diff[7] ? '0 : frames_m;
         pidx_one_q <= seq_diff[7] ? frame_m : M_W'(pidx_i) + 1'b1;
+        valley_q   <= valley_i && !seq_diff[7];
+        early_q    <= committed_i || valley_i;
       end
       if (stage_q) begin
         len_q <= bit_length(span);
+        valleys_q <= valley_t'(span - SUM_W'(frame_m));
+        jump_q <= corr_jump;
+      end
+      if (corr_take_i) begin
+        corr_prev_q <= corr_i;
       end
     end
   end
@@ -277,7 +333,11 @@ module vp_sync_acq
 
   assign fwait_o = fwait_q;
   assign fstep_due_o = fstep_due_q;
-  assign restep_due_o = restep_due_q;
+  assign fit_o = fit_next;
+  assign fit_ready_o = (fit_next >= fit_t'(FIT_MIN));
+  assign valleys_o = valleys_q;
+  assign early_o = early_q;
+  assign corr_jump_o = jump_q;
   assign freq_settled_o = freq_q;
   assign cal_go_o = cal_go_q;
   assign handover_o = hand_on_q;
@@ -292,6 +352,7 @@ module vp_sync_acq
   `VP_ASSERT(a_fstep_after_phase_step, fstep_take_i |-> fstep_due_o, clk_i, rst_ni)
   `VP_ASSERT(a_settled_needs_go, freq_settled_o |-> cal_go_o, clk_i, rst_ni)
   `VP_ASSERT(a_fstep_once, fstep_take_i |=> !fstep_due_o, clk_i, rst_ni)
+  `VP_ASSERT(a_fit_order, fwait_o |-> fit_q == fit_t'(1), clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_outputs_known, {fstep_due_o, freq_settled_o, cal_go_o, loop_adj_o, kp_adj_o,
                                      ki_adj_o}, clk_i, rst_ni)
 

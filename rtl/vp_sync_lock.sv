@@ -13,6 +13,7 @@ module vp_sync_lock
 
     // Loop result
     input logic          start_i,
+    input logic          acq_step_i,
     input stime_t        e_full_i,
     input logic   [15:0] thresh_i,
     input logic   [ 3:0] count_i,
@@ -46,6 +47,8 @@ module vp_sync_lock
   logic                  stage_lock_d;
   logic                  counts_q;
   logic                  counts_d;
+  logic                  acq_step_q;
+  logic                  acq_step_d;
 
   // Error and magnitude
   stime_t                err_q;
@@ -66,7 +69,7 @@ module vp_sync_lock
   // Flop count behind the gate, for the power figures
   // verilog_format: off
   localparam int unsigned STAGE_FLOPS  = $bits(stage_err_q) + $bits(stage_lock_q) +
-                                         $bits(counts_q);
+                                         $bits(counts_q) + $bits(acq_step_q);
   localparam int unsigned ERR_FLOPS    = $bits(err_q) + $bits(thresh_q) + $bits(err_abs_q) +
                                          $bits(err_big_q);
   localparam int unsigned COUNT_FLOPS  = $bits(lock_cnt_q) + $bits(lock_q);
@@ -77,10 +80,11 @@ module vp_sync_lock
   // Arithmetic
   // ===========================================================================
 
-  logic [ERR_W-1:0] err_small;
-  logic             err_wide;
-  logic [COUNT_W:0] lock_cnt_inc;
-  logic             lock_ok;
+  logic [  ERR_W-1:0] err_small;
+  logic               err_wide;
+  logic [  COUNT_W:0] lock_cnt_inc;
+  logic [COUNT_W-1:0] lock_cnt_held;
+  logic               lock_ok;
 
   // Phase errors are judged on 24 bits, far beyond any window. A wider error
   // is never small.
@@ -91,6 +95,7 @@ module vp_sync_lock
   assign lock_ok = !err_big_q && (err_abs_q[ERR_W-1:THRESH_W] == '0) &&
       (err_abs_q[THRESH_W-1:0] < thresh_q);
   assign lock_cnt_inc = {1'b0, lock_cnt_q} + 1'b1;
+  assign lock_cnt_held = lock_cnt_inc[COUNT_W] ? lock_cnt_q : lock_cnt_inc[COUNT_W-1:0];
 
   // ===========================================================================
   // Stages
@@ -102,6 +107,7 @@ module vp_sync_lock
     err_abs_d = err_abs_q;
     err_big_d = err_big_q;
     counts_d = counts_q;
+    acq_step_d = acq_step_q;
     lock_cnt_d = lock_cnt_q;
     lock_d = 1'b0;
 
@@ -113,6 +119,7 @@ module vp_sync_lock
       err_d = e_full_i;
       thresh_d = thresh_i;
       counts_d = lock_count_i;
+      acq_step_d = acq_step_i;
     end
 
     // Magnitude first, compare a cycle later
@@ -121,15 +128,16 @@ module vp_sync_lock
       err_abs_d = err_small[ERR_W-1] ? -err_small : err_small;
     end
 
-    // Lock count, only for results that may lock
+    // Lock count, only for results that may lock. An acquire step only counts,
+    // and the update that the servo made in its place completes the lock.
     if (stage_lock_q && counts_q) begin
       if (!lock_ok) begin
         lock_cnt_d = '0;
-      end else if (lock_cnt_inc >= {1'b0, count_i}) begin
+      end else if (!acq_step_q && (lock_cnt_inc >= {1'b0, count_i})) begin
         lock_cnt_d = '0;
         lock_d = 1'b1;
       end else begin
-        lock_cnt_d = lock_cnt_inc[COUNT_W-1:0];
+        lock_cnt_d = lock_cnt_held;
       end
     end
 
@@ -162,6 +170,7 @@ module vp_sync_lock
       stage_err_q <= 1'b0;
       stage_lock_q <= 1'b0;
       counts_q <= 1'b0;
+      acq_step_q <= 1'b0;
       err_q <= '0;
       thresh_q <= '0;
       err_abs_q <= '0;
@@ -172,6 +181,7 @@ module vp_sync_lock
       stage_err_q <= stage_err_d;
       stage_lock_q <= stage_lock_d;
       counts_q <= counts_d;
+      acq_step_q <= acq_step_d;
       err_q <= err_d;
       thresh_q <= thresh_d;
       err_abs_q <= err_abs_d;

@@ -59,7 +59,11 @@ module vp_sync_state
     // Acquisition
     input  logic      fwait_i,
     input  logic      fstep_due_i,
-    input  logic      restep_due_i,
+    input  fit_t      fit_i,
+    input  logic      fit_ready_i,
+    input  valley_t   valleys_i,
+    input  logic      early_i,
+    input  logic      corr_jump_i,
     input  logic      handover_i,
     input  logic      lock_last_i,
     input  gain_adj_t loop_adj_i,
@@ -70,8 +74,8 @@ module vp_sync_state
     output logic      fstep_take_o,
     output logic      fstep_miss_o,
     output logic      fstep_done_o,
-    output logic      restep_take_o,
-    output logic      window_miss_o,
+    output logic      fit_advance_o,
+    output logic      corr_take_o,
     output logic      trk_result_o,
     output logic      acq_clear_o,
 
@@ -233,8 +237,9 @@ module vp_sync_state
 
   logic loop_result;
 
-  // A result that the servo turned into a re-step is no loop result
-  assign loop_result = servo_done_i && job_q && !servo_res_i.stepped &&
+  // A result that the servo turned into a re-step or a frequency step is no
+  // loop result. An acquire step is, because it counts toward the lock.
+  assign loop_result = servo_done_i && job_q && (!servo_res_i.stepped || servo_res_i.acq_step) &&
       ((req_q.kind == SJ_ACQ) || (req_q.kind == SJ_TRK));
 
   // ===========================================================================
@@ -251,8 +256,8 @@ module vp_sync_state
   logic                fstep_take;
   logic                fstep_miss;
   logic                fstep_done;
-  logic                restep_take;
-  logic                window_miss;
+  logic                fit_advance;
+  logic                corr_take;
   logic                acq_clear;
 
   // ===========================================================================
@@ -328,8 +333,8 @@ module vp_sync_state
     fstep_take = 1'b0;
     fstep_miss = 1'b0;
     fstep_done = 1'b0;
-    restep_take = 1'b0;
-    window_miss = 1'b0;
+    fit_advance = 1'b0;
+    corr_take = 1'b0;
     acq_clear = 1'b0;
 
     // -------------------------------------------------------------------------
@@ -371,10 +376,11 @@ module vp_sync_state
         end
       end
 
-      // Step taken: A becomes c_f. A step from a window keeps the queued
-      // boundaries, which move with the carrier, and a phase step from step
-      // mode starts the queue again from the records that follow it. A re-step
-      // of the servo had its sequence load and report at the decision.
+      // Step taken: A becomes ts - Zf less the step. A step from a window keeps
+      // the queued boundaries, which move with the carrier, and a phase step
+      // from step mode starts the queue again from the records that follow it.
+      // A step of the servo had its sequence load and report at the decision.
+      // An acquire step goes on to the lock count instead of restarting it.
       JOB_STEPPED: begin
         arrival_d = stime_t'(step_arrival);
         queue_flush = (outcome_q == OUT_STEP);
@@ -386,7 +392,7 @@ module vp_sync_state
         step_cv_d = req_q.corr_valid;
         weff_d = win_i;
         miss_cnt_d = '0;
-        lock_clear = 1'b1;
+        lock_clear = !servo_res_i.acq_step;
         fstep_done = servo_res_i.fstep;
         job_state_d = JOB_IDLE;
       end
@@ -406,7 +412,12 @@ module vp_sync_state
       req_d.fstep = 1'b0;
       req_d.restep = 1'b0;
       req_d.handover = handover_i;
-      req_d.lock_last = lock_last_i && res_i.frame.corr_valid && (state_q == ST_ACQUIRE);
+      req_d.lock_last = lock_last_i && fit_ready_i && res_i.frame.corr_valid &&
+          (state_q == ST_ACQUIRE);
+      req_d.fit = fit_i;
+      req_d.valleys = valleys_i;
+      req_d.early = early_i;
+      corr_take = (outcome_q != OUT_MISS);
       req_d.gain_adj = loop_adj_i;
       req_d.kp_adj = kp_adj_i;
       req_d.ki_adj = ki_adj_i;
@@ -446,7 +457,16 @@ module vp_sync_state
           if (state_q == ST_ACQUIRE) begin
             weff_d = span_win_i;
             step_arr_d = span_arrival_i;
-            if (fwait_i) begin
+            fit_advance = 1'b1;
+            if ((fwait_i || fstep_due_i) && corr_jump_i) begin
+              // A correction jump before the frequency step waits for a step
+              req_d.kind = SJ_HOLD;
+              arrival_d  = stime_t'(span_arrival_i);
+              seq_load_d = is_jump;
+              rpt_arm_d  = 1'b1;
+              stepped_d  = 1'b0;
+              fstep_miss = 1'b1;
+            end else if (fwait_i) begin
               // First window after the phase step: the arrival only, P held
               req_d.kind = SJ_HOLD;
               arrival_d  = stime_t'(span_arrival_i);
@@ -458,16 +478,18 @@ module vp_sync_state
               req_d.fstep = 1'b1;
               rpt_d.win_seq = res_i.frame.seq;
               fstep_take = 1'b1;
-            end else if (restep || restep_due_i) begin
+            end else if (restep) begin
               req_d.kind = SJ_STEP;
               req_d.restep = 1'b1;
-              restep_take = 1'b1;
               rpt_d.win_seq = res_i.frame.seq;
             end else begin
+              // Acquire step, re-step on a threshold, frequency step, or the
+              // update that completes the lock, as the servo finds
               req_d.kind = SJ_ACQ;
-              arrival_d  = stime_t'(span_arrival_i);
+              req_d.restep = corr_jump_i;
+              arrival_d = stime_t'(span_arrival_i);
               seq_load_d = is_jump;
-              rpt_arm_d  = 1'b1;
+              rpt_arm_d = 1'b1;
             end
           end else begin
             arrival_d  = stime_t'(span_arrival_i);
@@ -495,7 +517,7 @@ module vp_sync_state
           weff_d = span_weff_grow_i;
           if (state_q == ST_ACQUIRE) begin
             lock_clear  = 1'b1;
-            window_miss = 1'b1;
+            fit_advance = 1'b1;
             miss_cnt_d  = miss_cnt_inc;
             enter_los   = limit_hit;
             // A window before the frequency step missed, so wait for a step again
@@ -693,8 +715,8 @@ module vp_sync_state
   assign fstep_take_o = fstep_take;
   assign fstep_miss_o = fstep_miss;
   assign fstep_done_o = fstep_done;
-  assign restep_take_o = restep_take;
-  assign window_miss_o = window_miss;
+  assign fit_advance_o = fit_advance;
+  assign corr_take_o = corr_take;
   assign trk_result_o = loop_result && (req_q.kind == SJ_TRK);
   assign acq_clear_o = acq_clear;
 

@@ -32,6 +32,8 @@ module vp_sync_window
     input  seq_t           seq_i,
     input  logic     [7:0] pidx_i,
     input  logic           boundary_i,
+    input  logic           valley_i,
+    input  logic           committed_i,
     output logic           seq_load_o,
     output seq_t           seq_val_o,
     output seq_t           seq_ref_o,
@@ -200,6 +202,7 @@ module vp_sync_window
       .rst_ni      (rst_ni),
       .test_en_i   (test_en_i),
       .start_i     (loop_result),
+      .acq_step_i  (servo_res_i.acq_step),
       .e_full_i    (servo_res_i.e_full),
       .thresh_i    (cfg_i.lock_thresh),
       .count_i     (cfg_i.lock_count),
@@ -218,9 +221,13 @@ module vp_sync_window
   logic      fstep_take;
   logic      fstep_miss;
   logic      fstep_done;
-  logic      restep_take;
-  logic      window_miss;
-  logic      restep_due;
+  logic      fit_advance;
+  fit_t      fit;
+  logic      fit_ready;
+  valley_t   valleys;
+  logic      early;
+  logic      corr_jump;
+  logic      corr_take;
   logic      trk_result;
   logic      handover;
   logic      acq_clear;
@@ -237,25 +244,33 @@ module vp_sync_window
       .rst_ni        (rst_ni),
       .test_en_i     (test_en_i),
       .frame_m_i     (cfg_i.frame_m),
+      .lock_thresh_i (cfg_i.lock_thresh),
       .judge_i       (judge_q),
       .seq_i         (seq_i),
       .pidx_i        (pidx_i),
       .win_seq_i     (span_seq),
+      .valley_i      (valley_i),
+      .committed_i   (committed_i),
+      .corr_i        (res_q.frame.corr),
+      .corr_take_i   (corr_take),
       .phase_step_i  (phase_step),
       .fwait_take_i  (fwait_take),
       .fstep_take_i  (fstep_take),
       .fstep_miss_i  (fstep_miss),
       .fstep_done_i  (fstep_done),
       .fstep_first_i (servo_req_o.fstep),
-      .restep_take_i (restep_take),
-      .window_miss_i (window_miss),
+      .fit_advance_i (fit_advance),
       .trk_result_i  (trk_result),
       .lock_i        (lock_reached),
       .clear_i       (acq_clear),
       .off_i         (!cfg_i.en),
       .fwait_o       (fwait),
       .fstep_due_o   (fstep_due),
-      .restep_due_o  (restep_due),
+      .fit_o         (fit),
+      .fit_ready_o   (fit_ready),
+      .valleys_o     (valleys),
+      .early_o       (early),
+      .corr_jump_o   (corr_jump),
       .freq_settled_o(freq_settled),
       .cal_go_o      (cal_go_o),
       .handover_o    (handover),
@@ -313,7 +328,11 @@ module vp_sync_window
       .lock_clear_o     (lock_clear),
       .fwait_i          (fwait),
       .fstep_due_i      (fstep_due),
-      .restep_due_i     (restep_due),
+      .fit_i            (fit),
+      .fit_ready_i      (fit_ready),
+      .valleys_i        (valleys),
+      .early_i          (early),
+      .corr_jump_i      (corr_jump),
       .handover_i       (handover),
       .lock_last_i      (lock_last),
       .loop_adj_i       (loop_adj),
@@ -324,8 +343,8 @@ module vp_sync_window
       .fstep_take_o     (fstep_take),
       .fstep_miss_o     (fstep_miss),
       .fstep_done_o     (fstep_done),
-      .restep_take_o    (restep_take),
-      .window_miss_o    (window_miss),
+      .fit_advance_o    (fit_advance),
+      .corr_take_o      (corr_take),
       .trk_result_o     (trk_result),
       .acq_clear_o      (acq_clear),
       .servo_req_valid_o(servo_req_valid_o),

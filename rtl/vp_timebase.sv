@@ -33,6 +33,7 @@ module vp_timebase
 
     // Valley and frame state
     output logic        valley_o,
+    output logic        committed_o,
     output logic        boundary_o,
     output time_t       zf_last_o,
     output seq_t        seq_o,
@@ -640,6 +641,9 @@ module vp_timebase
   assign rec_valid_o = rec_valid_q;
   assign rec_o = rec_q;
   assign valley_o = valley_q;
+
+  // The next valley's commit point has passed and the valley has not
+  assign committed_o = (state_q == TB_FRAC) || (state_q == TB_INT) || (state_q == TB_VALLEY);
   assign boundary_o = boundary_q;
   assign zf_last_o = zf_last_q;
   assign seq_o = seq_q;

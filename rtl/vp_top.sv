@@ -76,6 +76,7 @@ module vp_top
   logic                  rec_valid;
   ref_rec_t              rec;
   logic                  valley;
+  logic                  committed;
   logic                  boundary;
   time_t                 zf_last;
   seq_t                  seq;
@@ -200,6 +201,7 @@ module vp_top
       .rec_valid_o(rec_valid),
       .rec_o      (rec),
       .valley_o   (valley),
+      .committed_o(committed),
       .boundary_o (boundary),
       .zf_last_o  (zf_last),
       .seq_o      (seq),
@@ -230,6 +232,8 @@ module vp_top
       .seq_i            (seq),
       .pidx_i           (pidx),
       .boundary_i       (boundary),
+      .valley_i         (valley),
+      .committed_i      (committed),
       .seq_load_o       (seq_load),
       .seq_val_o        (seq_val),
       .seq_ref_o        (seq_ref),
@@ -262,6 +266,7 @@ module vp_top
       .test_en_i  (test_en_i),
       .cfg_i      (cfg),
       .off_i      (servo_off),
+      .committed_i(committed),
       .req_valid_i(servo_req_valid),
       .req_i      (servo_req),
       .busy_o     (servo_busy),
@@ -565,7 +570,7 @@ module vp_top
 
   logic unused_signals;
 
-  assign unused_signals = ^{valley, catchup, cmd.valid, cmd.rsvd, servo_busy, dn_edge, dn_busy};
+  assign unused_signals = ^{catchup, cmd.valid, cmd.rsvd, servo_busy, dn_edge, dn_busy};
 
   // ===========================================================================
   // Assertions
