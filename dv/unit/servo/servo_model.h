@@ -32,12 +32,16 @@ struct Request {
   uint32_t corr     = 0;  // 24 bits
   uint32_t ref_time = 0;
   bool     fstep    = false;  // frequency step, acquire jobs only
-  bool     restep   = false;  // re-step, step jobs only
+  bool     restep   = false;  // re-step: step jobs, or an acquire job with a correction jump
   bool     handover = false;  // track job with the acquire gains
   int      gain_adj = 0;      // L, or L_M for a frequency step
   int      kp_adj   = 0;      // step-down c_p of KP
   int      ki_adj   = 0;      // step-down c_i of KI, loop updates only
   bool     lock_last = false;  // an acquire update with a small error locks
+  int      fit      = 3;       // fit index j, 6 bits
+  int      valleys  = 0;       // valley count n of the report, 11 bits
+  bool     early    = false;   // the first valley after the report was committed at R + 1
+  bool     committed = false;  // a valley is committed and not passed, at D + 18
 };
 
 // Intermediate values of one update
@@ -69,10 +73,14 @@ class Servo {
   int32_t  e_full() const { return e_full_; }
   bool     step_taken() const { return step_; }
   bool     fstep_taken() const { return fstep_; }
+  bool     fit_taken() const { return fit_; }
   int32_t  step_value() const { return step_value_; }
+  int64_t  carry() const { return carry_; }
 
  private:
   int64_t product_term(const Gain &g, int adj, int64_t e) const;
+  int64_t estimate(const Config &cfg) const;
+  void    step_update(const Config &cfg, const Request &req, bool fstep, Trace &t);
 
   int      fine_w_;
   int      period_w_;
@@ -82,10 +90,14 @@ class Servo {
   int32_t  e_full_     = 0;
   bool     step_       = false;
   int32_t  step_value_ = 0;
-  int32_t  e_last_     = 0;  // error of the last loop update, 0 after a phase step
   bool     big_prev_   = false;  // the last accepted job was a re-step on the threshold
   bool     fstep_      = false;
+  bool     fit_        = false;  // the job was an acquire step
+  int64_t  carry_      = 0;      // drift carried to the next frame's e_full
 };
+
+// Least-squares gains A_j and B_j of the acquire step, j held to 4 .. 48
+void fit_gains(int fit, uint32_t &phase_gain, uint32_t &slope_gain);
 
 int64_t saturate(__int128 v, int bits);
 

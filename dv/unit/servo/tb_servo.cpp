@@ -2,6 +2,7 @@
 // tb_servo.cpp : unit testbench of the servo
 // =============================================================================
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -245,7 +246,12 @@ class Bench {
       r.kp_adj = static_cast<int>(adj_rng_() & 7);
       r.ki_adj = static_cast<int>(adj_rng_() & 7);
       r.lock_last = (adj_rng_() & 1) != 0;
+      r.fit = static_cast<int>(coin(0.8) ? irand(3, 48) : irand(0, 63));
+      r.valleys = static_cast<int>(coin(0.7) ? irand(0, 40) : bits(11));
+      r.early = coin(0.3);
+      r.committed = coin(0.3);
     }
+    if (kind == servo_model::kAcquire) r.restep = coin(0.05);
     if (kind == servo_model::kStep) r.restep = coin(0.5);
     if (kind == servo_model::kTrack) r.handover = coin(0.2);
     if (kind == servo_model::kAcquire && coin(fstep_share_)) {
@@ -275,6 +281,10 @@ class Bench {
     top_->req_kp_adj_i = static_cast<uint8_t>(r.kp_adj);
     top_->req_ki_adj_i = static_cast<uint8_t>(r.ki_adj);
     top_->req_lock_last_i = r.lock_last;
+    top_->req_fit_i = static_cast<uint8_t>(r.fit);
+    top_->req_valleys_i = static_cast<uint16_t>(r.valleys);
+    top_->req_early_i = r.early;
+    top_->committed_i = r.committed;
     top_->req_valid_i = 1;
 
     Servo before = *model_;
@@ -377,6 +387,9 @@ class Bench {
     top_->req_kp_adj_i = static_cast<uint8_t>(adj_rng_() & 7);
     top_->req_ki_adj_i = static_cast<uint8_t>(adj_rng_() & 7);
     top_->req_lock_last_i = static_cast<uint8_t>(adj_rng_() & 1);
+    top_->req_fit_i = static_cast<uint8_t>(bits(6));
+    top_->req_valleys_i = static_cast<uint16_t>(bits(11));
+    top_->req_early_i = static_cast<uint8_t>(bits(1));
   }
 
   void tick_after_eval() {
@@ -400,6 +413,11 @@ class Bench {
     if (r.kind != servo_model::kHold && static_cast<bool>(top_->fstepped_o) != want.fstep_taken()) {
       fail(tag + ": frequency step " + std::to_string(top_->fstepped_o) + " expected " +
            std::to_string(want.fstep_taken()));
+      ok = false;
+    }
+    if (r.kind != servo_model::kHold && static_cast<bool>(top_->fitted_o) != want.fit_taken()) {
+      fail(tag + ": acquire step " + std::to_string(top_->fitted_o) + " expected " +
+           std::to_string(want.fit_taken()));
       ok = false;
     }
     if (r.kind != servo_model::kHold && static_cast<bool>(top_->stepped_o) != want.step_taken()) {
@@ -501,6 +519,8 @@ class Bench {
           r.kp_adj = 0;
           r.ki_adj = 0;
           r.lock_last = false;
+          r.restep = false;
+          r.fit = static_cast<int>(irand(3, 6));
           job(r, "anti_windup");
           idle(static_cast<int>(irand(1, 5)));
         }
@@ -536,10 +556,14 @@ class Bench {
         if (k > 60 && k % 9 == 0) kind = servo_model::kHold;
         int64_t e_int = static_cast<int64_t>(e);
         scramble_ = coin(0.5);
-        job(make_request(kind, e_int, static_cast<uint32_t>(irand(0, 20000))),
-            k < 40 ? "acquire_loop" : "track_loop");
+        Request r = make_request(kind, e_int, static_cast<uint32_t>(irand(0, 20000)));
+        r.fit = std::min(k + 4, 63);
+        r.valleys = static_cast<int>(irand(0, 2 * m));
+        r.lock_last = kind == servo_model::kAcquire && k >= 30 && r.lock_last;
+        job(r, k < 40 ? "acquire_loop" : "track_loop");
         scramble_ = false;
         double p = static_cast<double>(model_->period());
+        if (model_->step_taken()) e -= static_cast<double>(model_->step_value());
         e = e - m * (p - p_master) / 16777216.0 + static_cast<double>(irand(-3, 3));
         idle(static_cast<int>(irand(1, 30)));
       }
@@ -559,6 +583,7 @@ class Bench {
     for (int64_t e : edges) {
       Request r = make_request(servo_model::kAcquire, e, static_cast<uint32_t>(bits(24)));
       r.fstep = false;
+      r.restep = false;
       r.gain_adj = 5;
       job(r, "restep_threshold");
       idle(2);
@@ -567,6 +592,35 @@ class Bench {
       r.gain_adj = static_cast<int>(irand(0, 8));
       job(r, "frequency_step");
       idle(2);
+    }
+  }
+
+  // Acquire steps over every fit index, with the ends of n, e and I_MAX
+  void test_fit_steps() {
+    for (int round = 0; round < 4; ++round) {
+      Config c = reset_config();
+      c.frame_m = static_cast<uint32_t>(round == 0 ? 16 : (round == 1 ? 1 : irand(0, 255)));
+      c.i_max = round == 3 ? static_cast<uint32_t>(irand(1, 1 << 20)) : 0x20000000;
+      c.lock_thresh = round == 2 ? 0xFFFF : 1u << fine_w_;
+      set_off(true);
+      apply_config(c);
+      idle(4);
+      set_off(false);
+      idle(2);
+      for (int fit = 0; fit < 64; ++fit) {
+        int64_t t2 = 2 * static_cast<int64_t>(cfg_.lock_thresh);
+        int64_t e = coin(0.3) ? t2 - 1 : irand(-t2 + 1, t2 - 1);
+        Request r = make_request(servo_model::kAcquire, e, static_cast<uint32_t>(bits(24)));
+        r.fstep = false;
+        r.lock_last = false;
+        r.fit = fit;
+        r.valleys = static_cast<int>(coin(0.3) ? (coin(0.5) ? 0 : 0x7FF) : irand(0, 600));
+        int m = cfg_.frame_m ? static_cast<int>(cfg_.frame_m) : 256;
+        if (coin(0.3)) r.valleys = static_cast<int>(irand(std::max(0, m - 2), m + 2));
+        r.restep = false;
+        job(r, "fit_step");
+        idle(static_cast<int>(irand(1, 4)));
+      }
     }
   }
 
@@ -694,6 +748,7 @@ int main(int argc, char **argv) {
   bench.test_anti_windup();
   bench.test_acquire_to_track();
   bench.test_fstep_restep();
+  bench.test_fit_steps();
   bench.test_off_mid_job();
   bench.test_random();
   return bench.finish();

@@ -9,6 +9,7 @@ module vp_servo_tb
     input logic rst_ni,
     input logic test_en_i,
     input logic off_i,
+    input logic committed_i,
 
     // Configuration fields read by the servo
     input period_t        p_nom_i,
@@ -34,6 +35,9 @@ module vp_servo_tb
     input logic [ 2:0] req_kp_adj_i,
     input logic [ 2:0] req_ki_adj_i,
     input logic        req_lock_last_i,
+    input logic [ 5:0] req_fit_i,
+    input logic [10:0] req_valleys_i,
+    input logic        req_early_i,
     input logic [15:0] lock_thresh_i,
     input logic [ 7:0] frame_m_i,
 
@@ -48,6 +52,7 @@ module vp_servo_tb
     output logic           step_o,
     output logic           stepped_o,
     output logic           fstepped_o,
+    output logic           fitted_o,
     output logic    [31:0] step_val_o,
 
     // Build parameters
@@ -100,6 +105,9 @@ module vp_servo_tb
     req.kp_adj     = req_kp_adj_i;
     req.ki_adj     = req_ki_adj_i;
     req.lock_last  = req_lock_last_i;
+    req.fit        = req_fit_i;
+    req.valleys    = req_valleys_i;
+    req.early      = req_early_i;
   end
 
   vp_servo u_dut (
@@ -108,6 +116,7 @@ module vp_servo_tb
       .test_en_i  (test_en_i),
       .cfg_i      (cfg),
       .off_i      (off_i),
+      .committed_i(committed_i),
       .req_valid_i(req_valid_i),
       .req_i      (req),
       .busy_o     (busy_o),
@@ -121,6 +130,7 @@ module vp_servo_tb
   // Result fields
   assign stepped_o  = res.stepped;
   assign fstepped_o = res.fstep;
+  assign fitted_o   = res.acq_step;
   assign e_full_o   = res.e_full;
   assign integ_o    = res.integ;
   assign freq_est_o = res.freq_est;
