@@ -49,6 +49,7 @@ module vp_timebase_tb
       .rec_valid_o(rec_valid_o),
       .rec_o      (rec),
       .valley_o   (valley_o),
+      .committed_o(),
       .boundary_o (boundary),
       .zf_last_o  (zf_last),
       .seq_o      (seq),
