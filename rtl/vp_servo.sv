@@ -157,7 +157,7 @@ module vp_servo
   // only 2, and its upper bit equals that of c_i, so synthesis keeps one of its
   // three bits.
   localparam int unsigned ADJ_KEPT_FLOPS = GAIN_ADJ_W - 1 + 1 + STEP_ADJ_W;
-  localparam int unsigned STEP_FLOPS = FIT_W + VALLEY_W + 3 + MUL_A_W + DRIFT_W + DW_W + CARRY_W;
+  localparam int unsigned STEP_FLOPS = FIT_W + VALLEY_W + 4 + MUL_A_W + DRIFT_W + DW_W + CARRY_W;
   localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
       ADJ_KEPT_FLOPS + 2 + STEP_FLOPS;
   localparam int unsigned RESULT_FLOPS = 2 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 5;
@@ -300,6 +300,7 @@ module vp_servo
   // I' - I of a step, 33 bits. Its top 17 bits are w, which needs no
   // saturation.
   logic signed [DRIFT_W-1:0] drift_q;
+  logic                      phase_round_q;
 
   assign integ_diff = DIFF_W'(integ_new_q) - DIFF_W'(integ_q);
 
@@ -435,8 +436,8 @@ module vp_servo
   logic signed [   DW_W-1:0] mul_low;
   logic signed [   DW_W-1:0] drift_sum;
   logic signed [   DW_W-1:0] drift_sum_q;
-  logic signed [CARRY_W-1:0] frame_carry_q;
-  logic signed [CARRY_W-1:0] frame_carry_d;
+  logic signed [CARRY_W-1:0] carry_less_q;
+  logic signed [CARRY_W-1:0] carry_less_d;
   logic                      carry_due;
   logic        [ VALLEY_W:0] periods_old;
 
@@ -444,10 +445,13 @@ module vp_servo
   assign slope_sum = (MUL_A_W + 1)'(mul_p[MUL_P_W-2:RECIP_BASE]) + (MUL_A_W + 1)'(slope_gain);
   assign drift_sum = mul_low + (old_word_q ? DW_W'(drift_q) : '0) + VALLEY_HALF;
 
-  // The carry, ((d - M) w + 2^7) >>> 8, is d w + 2^7 less M w
+  // The carry, ((d - M) w + 2^7) >>> 8, is d w + 2^7 less M w. It is held as
+  // carry - 1, whose complement is -carry, so the next job adds it with the
+  // e_full subtractor and without an adder of its own.
   assign periods_old = {1'b0, valleys_q} + (VALLEY_W + 1)'(old_word_q);
   assign carry_due = periods_old > (VALLEY_W + 1)'(frame_len);
-  assign frame_carry_d = carry_due ? CARRY_W'((drift_sum_q - mul_low) >>> VALLEY_SHIFT) : '0;
+  assign carry_less_d = carry_due ?
+      CARRY_W'((drift_sum_q - mul_low - DW_W'(1 << VALLEY_SHIFT)) >>> VALLEY_SHIFT) : '1;
 
   // ===========================================================================
   // Correction to local fine steps
@@ -647,7 +651,8 @@ module vp_servo
   logic err_load_d;
   logic err_load_q;
 
-  assign err_load_d = (accept && req_i.kind != SJ_HOLD) || (state_q == SV_CORR_ADD);
+  assign err_load_d = (accept && req_i.kind != SJ_HOLD) || (state_q == SV_CORR_WAIT) ||
+      (state_q == SV_CORR_ADD);
 
   assign slice_en_d = state_d inside {SV_I_LOW, SV_I_HIGH, SV_P_LOW, SV_P_HIGH, SV_KP_LOW,
                                       SV_KP_HIGH};
@@ -658,8 +663,9 @@ module vp_servo
   // ===========================================================================
 
   // The request is registered as it comes. One subtractor without an operand
-  // select forms ts - Zf and then e_full, because sub_q holds Zf first, c_f
-  // from SV_CORR_ADD on, and c_f' of a step from SV_CF_ADD on.
+  // select forms ts - Zf, adds the carry and then forms e_full, because sub_q
+  // holds Zf first, -carry from SV_CORR_PROD, c_f from SV_CORR_ADD on, and
+  // c_f' of a step from SV_CF_ADD on.
   time_t sub_q;
   time_t err_diff;
 
@@ -667,7 +673,7 @@ module vp_servo
 
   always_ff @(posedge clk_gated) begin
     if (accept) begin
-      err_q <= req_i.ts + time_t'(frame_carry_q);
+      err_q <= req_i.ts;
       sub_q <= req_i.ref_time;
       corr_q <= req_i.corr;
       adj_q <= req_i.gain_adj;
@@ -688,8 +694,16 @@ module vp_servo
       ki_adj_q <= LOCK_KI_ADJ;
     end
 
+    if (state_q == SV_CORR_WAIT) begin
+      sub_q <= ~TIME_W'(carry_less_q);
+    end
     if (state_q == SV_CORR_ADD || state_q == SV_CF_ADD) begin
       sub_q <= TIME_W'(cf_d);
+    end
+
+    // u of an acquire step is rounded as it is added to c_f
+    if (state_q == SV_I_LOW) begin
+      phase_round_q <= acq_step_q & mul_p[PHASE_SHIFT-1];
     end
 
     // g of an acquire step, (B_j (R(M) - 2^17) + B_j 2^17) >> 18
@@ -731,6 +745,7 @@ module vp_servo
   stime_t e_full_q;
   stime_t step_val_q;
   stime_t step_first;
+  stime_t step_cf;
   stime_t step_valley;
   logic   fstepped_q;
   logic   acq_stepped_q;
@@ -738,13 +753,10 @@ module vp_servo
   logic   step_q;
   logic   stepped_q;
 
-  // The step is summed in step_val_q as u + c_f, then + v, then - c_f'. The
-  // sum is read only with step_o and done_o, after its last term.
-  logic   phase_round;
-
-  assign phase_round = acq_step_q & mul_p[PHASE_SHIFT-1];
-  assign step_first = (acq_step_q ? stime_t'(mul_p >>> PHASE_SHIFT) : err_q) + stime_t'(sub_q) +
-      stime_t'(phase_round);
+  // The step is summed in step_val_q as u, then + c_f, then + v, then - c_f'.
+  // The sum is read only with step_o and done_o, after its last term.
+  assign step_first = acq_step_q ? stime_t'(mul_p >>> PHASE_SHIFT) : err_q;
+  assign step_cf = step_val_q + stime_t'(sub_q) + stime_t'(phase_round_q);
   assign step_valley = step_val_q +
       {{(TIME_W - DW_W + VALLEY_SHIFT) {drift_sum_q[DW_W-1]}}, drift_sum_q[DW_W-1:VALLEY_SHIFT]};
 
@@ -762,7 +774,7 @@ module vp_servo
       done_q <= 1'b0;
       step_q <= 1'b0;
       e_full_q <= '0;
-      frame_carry_q <= '0;
+      carry_less_q <= '1;
       step_val_q <= '0;
       restep_q <= 1'b0;
       fstepped_q <= 1'b0;
@@ -799,15 +811,18 @@ module vp_servo
       if (state_q == SV_I_LOW && slope_step) begin
         step_val_q <= step_first;
       end
+      if (state_q == SV_I_HIGH && slope_step) begin
+        step_val_q <= step_cf;
+      end
       if (state_q == SV_CF_PROD) begin
         step_val_q <= step_valley;
       end
 
       // Carry of a step to the next job, which clears it
-      if (accept || off_i) begin
-        frame_carry_q <= '0;
+      if (off_i || (accept && req_i.kind == SJ_HOLD) || state_q == SV_CORR_WAIT) begin
+        carry_less_q <= '1;
       end else if (state_q == SV_CF_PROD) begin
-        frame_carry_q <= frame_carry_d;
+        carry_less_q <= carry_less_d;
       end
 
       if (off_i) begin
