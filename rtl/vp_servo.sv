@@ -157,7 +157,7 @@ module vp_servo
   // only 2, and its upper bit equals that of c_i, so synthesis keeps one of its
   // three bits.
   localparam int unsigned ADJ_KEPT_FLOPS = GAIN_ADJ_W - 1 + 1 + STEP_ADJ_W;
-  localparam int unsigned STEP_FLOPS = FIT_W + VALLEY_W + 4 + MUL_A_W + DRIFT_W + DW_W + CARRY_W;
+  localparam int unsigned STEP_FLOPS = FIT_W + VALLEY_W + 3 + MUL_A_W + DRIFT_W + DW_W + CARRY_W;
   localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
       ADJ_KEPT_FLOPS + 2 + STEP_FLOPS;
   localparam int unsigned RESULT_FLOPS = 2 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 5;
@@ -213,7 +213,6 @@ module vp_servo
   fit_t                       fit_q;
   valley_t                    valleys_q;
   logic                       early_q;
-  logic                       jump_q;
   logic                       old_word_q;
   logic    [PHASE_GAIN_W-1:0] phase_gain;
   logic    [SLOPE_GAIN_W-1:0] slope_gain;
@@ -578,11 +577,10 @@ module vp_servo
   assign err_low = {1'b0, err_mag[THRESH_W:0]} + (THRESH_W + 2)'(err_q[TIME_W-1]);
   assign err_big = (err_mag[TIME_W-1:THRESH_W+1] != '0) || (err_low >= step_thresh);
 
-  // An acquire update with a correction jump is a re-step. One over the
-  // threshold is a re-step too, or a frequency step when the accepted frame
-  // before it was a re-step on the threshold. Below it, the update that
-  // completes the lock takes the first hand-over pair, and every other one
-  // becomes an acquire step.
+  // An acquire update over the threshold is a re-step, or a frequency step when
+  // the accepted frame before it was a re-step on the threshold too. Below
+  // it, the update that completes the lock takes the first hand-over pair,
+  // and every other one becomes an acquire step.
   logic acq_check;
   logic to_restep;
   logic to_fstep;
@@ -591,13 +589,13 @@ module vp_servo
   logic to_acq_step;
 
   assign acq_check = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q;
-  assign to_restep = acq_check && (jump_q || (err_big && !big_prev_q));
-  assign to_fstep = acq_check && !jump_q && err_big && big_prev_q;
+  assign to_restep = acq_check && err_big && !big_prev_q;
+  assign to_fstep = acq_check && err_big && big_prev_q;
 
   assign err_lock = (err_mag[TIME_W-1:THRESH_W+1] == '0) &&
       (err_low < (THRESH_W + 2)'(cfg_i.lock_thresh));
-  assign lock_pair = acq_check && !jump_q && lock_last_q && err_lock;
-  assign to_acq_step = acq_check && !jump_q && !err_big && !(lock_last_q && err_lock);
+  assign lock_pair = acq_check && lock_last_q && err_lock;
+  assign to_acq_step = acq_check && !err_big && !(lock_last_q && err_lock);
 
   // ===========================================================================
   // Sequencer
@@ -684,7 +682,6 @@ module vp_servo
       fit_q <= req_i.fit;
       valleys_q <= req_i.valleys;
       early_q <= req_i.early;
-      jump_q <= req_i.restep && (req_i.kind == SJ_ACQ);
     end else if (err_load_q) begin
       err_q <= err_diff;
     end
@@ -797,7 +794,7 @@ module vp_servo
         thr_step_q <= 1'b0;
       end else if (to_restep) begin
         restep_q   <= 1'b1;
-        thr_step_q <= !jump_q;
+        thr_step_q <= 1'b1;
       end else if (to_fstep) begin
         fstep_q <= 1'b1;
       end else if (to_acq_step) begin
