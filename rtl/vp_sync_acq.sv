@@ -12,8 +12,7 @@ module vp_sync_acq
     input logic test_en_i,
 
     // Configuration
-    input logic [ 7:0] frame_m_i,
-    input logic [15:0] lock_thresh_i,
+    input logic [7:0] frame_m_i,
 
     // Time base at the report
     input logic judge_i,
@@ -22,8 +21,6 @@ module vp_sync_acq
     input seq_t win_seq_i,
     input logic valley_i,
     input logic committed_i,
-    input corr_t corr_i,
-    input logic corr_take_i,
 
     // Steps and results from the sync state machine
     input logic phase_step_i,
@@ -45,7 +42,6 @@ module vp_sync_acq
     output logic      fit_ready_o,
     output valley_t   valleys_o,
     output logic      early_o,
-    output logic      corr_jump_o,
     output logic      freq_settled_o,
     output logic      cal_go_o,
     output logic      handover_o,
@@ -65,8 +61,6 @@ module vp_sync_acq
   localparam logic [HAND_W-1:0] HAND_LAST = HAND_W'(31);
   localparam fit_t FIT_MAX = '1;
   localparam fit_t FIT_FSTEP = fit_t'(3);
-  localparam int unsigned JUMP_W = CORR_W + 1;
-  localparam int unsigned JUMP_SHIFT = CORR_FRAC - FINE_W;
 
   // ===========================================================================
   // State
@@ -93,8 +87,6 @@ module vp_sync_acq
   valley_t              valleys_q;
   logic                 valley_q;
   logic                 early_q;
-  corr_t                corr_prev_q;
-  logic                 jump_q;
 
   // verilog_format: off
   localparam int unsigned STEP_FLOPS   = $bits(fwait_q) + $bits(fstep_due_q) + $bits(fit_q) +
@@ -103,8 +95,7 @@ module vp_sync_acq
   localparam int unsigned SPAN_FLOPS   = $bits(stage_q) + $bits(frames_q) + $bits(pidx_one_q) +
                                          $bits(len_q) + $bits(valleys_q) + $bits(valley_q) +
                                          $bits(early_q);
-  localparam int unsigned JUMP_FLOPS   = $bits(corr_prev_q) + $bits(jump_q);
-  localparam int unsigned GATED_FLOPS  = STEP_FLOPS + SPAN_FLOPS + JUMP_FLOPS;
+  localparam int unsigned GATED_FLOPS  = STEP_FLOPS + SPAN_FLOPS;
   // verilog_format: on
 
   // ===========================================================================
@@ -154,22 +145,6 @@ module vp_sync_acq
 
   assign fit_next = (fit_q == FIT_MAX) ? FIT_MAX : fit_q + 1'b1;
 
-  // ===========================================================================
-  // Correction jump
-  // ===========================================================================
-
-  // |corr - corr_prev| >= LOCK_THRESH in correction units, with both
-  // differences formed side by side
-  logic [JUMP_W-1:0] jump_thresh;
-  logic [JUMP_W-1:0] corr_up;
-  logic [JUMP_W-1:0] corr_down;
-  logic              corr_jump;
-
-  assign jump_thresh = JUMP_W'(lock_thresh_i) << JUMP_SHIFT;
-  assign corr_up = {1'b0, corr_i} - {1'b0, corr_prev_q};
-  assign corr_down = {1'b0, corr_prev_q} - {1'b0, corr_i};
-  assign corr_jump = (!corr_up[JUMP_W-1] && (corr_up >= jump_thresh)) ||
-      (!corr_down[JUMP_W-1] && (corr_down >= jump_thresh));
 
   // ===========================================================================
   // Steps and settling
@@ -245,7 +220,7 @@ module vp_sync_acq
   assign span = frames_q + SUM_W'(pidx_one_q) - SUM_W'(valley_q);
 
   assign gate_en = judge_i || stage_q || phase_step_i || fwait_take_i || fstep_take_i || fstep_miss_i ||
-      fstep_done_i || fit_advance_i || corr_take_i || trk_result_i || lock_i || clear_i ||
+      fstep_done_i || fit_advance_i || trk_result_i || lock_i || clear_i ||
       (off_i && cal_go_q);
 
   vp_clock_gate #(
@@ -273,8 +248,6 @@ module vp_sync_acq
       valleys_q <= '0;
       valley_q <= 1'b0;
       early_q <= 1'b0;
-      corr_prev_q <= '0;
-      jump_q <= 1'b0;
     end else begin
       fwait_q <= fwait_d;
       fstep_due_q <= fstep_due_d;
@@ -293,10 +266,6 @@ module vp_sync_acq
       if (stage_q) begin
         len_q <= bit_length(span);
         valleys_q <= valley_t'(span - SUM_W'(frame_m));
-        jump_q <= corr_jump;
-      end
-      if (corr_take_i) begin
-        corr_prev_q <= corr_i;
       end
     end
   end
@@ -337,7 +306,6 @@ module vp_sync_acq
   assign fit_ready_o = (fit_next >= fit_t'(FIT_MIN));
   assign valleys_o = valleys_q;
   assign early_o = early_q;
-  assign corr_jump_o = jump_q;
   assign freq_settled_o = freq_q;
   assign cal_go_o = cal_go_q;
   assign handover_o = hand_on_q;

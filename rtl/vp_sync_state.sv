@@ -63,7 +63,6 @@ module vp_sync_state
     input  logic      fit_ready_i,
     input  valley_t   valleys_i,
     input  logic      early_i,
-    input  logic      corr_jump_i,
     input  logic      handover_i,
     input  logic      lock_last_i,
     input  gain_adj_t loop_adj_i,
@@ -75,7 +74,6 @@ module vp_sync_state
     output logic      fstep_miss_o,
     output logic      fstep_done_o,
     output logic      fit_advance_o,
-    output logic      corr_take_o,
     output logic      trk_result_o,
     output logic      acq_clear_o,
 
@@ -257,7 +255,6 @@ module vp_sync_state
   logic                fstep_miss;
   logic                fstep_done;
   logic                fit_advance;
-  logic                corr_take;
   logic                acq_clear;
 
   // ===========================================================================
@@ -334,7 +331,6 @@ module vp_sync_state
     fstep_miss = 1'b0;
     fstep_done = 1'b0;
     fit_advance = 1'b0;
-    corr_take = 1'b0;
     acq_clear = 1'b0;
 
     // -------------------------------------------------------------------------
@@ -417,7 +413,6 @@ module vp_sync_state
       req_d.fit = fit_i;
       req_d.valleys = valleys_i;
       req_d.early = early_i;
-      corr_take = (outcome_q != OUT_MISS);
       req_d.gain_adj = loop_adj_i;
       req_d.kp_adj = kp_adj_i;
       req_d.ki_adj = ki_adj_i;
@@ -458,15 +453,7 @@ module vp_sync_state
             weff_d = span_win_i;
             step_arr_d = span_arrival_i;
             fit_advance = 1'b1;
-            if ((fwait_i || fstep_due_i) && corr_jump_i) begin
-              // A correction jump before the frequency step waits for a step
-              req_d.kind = SJ_HOLD;
-              arrival_d  = stime_t'(span_arrival_i);
-              seq_load_d = is_jump;
-              rpt_arm_d  = 1'b1;
-              stepped_d  = 1'b0;
-              fstep_miss = 1'b1;
-            end else if (fwait_i) begin
+            if (fwait_i) begin
               // First window after the phase step: the arrival only, P held
               req_d.kind = SJ_HOLD;
               arrival_d  = stime_t'(span_arrival_i);
@@ -483,13 +470,12 @@ module vp_sync_state
               req_d.restep = 1'b1;
               rpt_d.win_seq = res_i.frame.seq;
             end else begin
-              // Acquire step, re-step on a threshold, frequency step, or the
+              // Acquire step, re-step on the threshold, frequency step, or the
               // update that completes the lock, as the servo finds
               req_d.kind = SJ_ACQ;
-              req_d.restep = corr_jump_i;
-              arrival_d = stime_t'(span_arrival_i);
+              arrival_d  = stime_t'(span_arrival_i);
               seq_load_d = is_jump;
-              rpt_arm_d = 1'b1;
+              rpt_arm_d  = 1'b1;
             end
           end else begin
             arrival_d  = stime_t'(span_arrival_i);
@@ -716,7 +702,6 @@ module vp_sync_state
   assign fstep_miss_o = fstep_miss;
   assign fstep_done_o = fstep_done;
   assign fit_advance_o = fit_advance;
-  assign corr_take_o = corr_take;
   assign trk_result_o = loop_result && (req_q.kind == SJ_TRK);
   assign acq_clear_o = acq_clear;
 

@@ -226,8 +226,6 @@ module vp_sync_window
   logic      fit_ready;
   valley_t   valleys;
   logic      early;
-  logic      corr_jump;
-  logic      corr_take;
   logic      trk_result;
   logic      handover;
   logic      acq_clear;
@@ -244,15 +242,12 @@ module vp_sync_window
       .rst_ni        (rst_ni),
       .test_en_i     (test_en_i),
       .frame_m_i     (cfg_i.frame_m),
-      .lock_thresh_i (cfg_i.lock_thresh),
       .judge_i       (judge_q),
       .seq_i         (seq_i),
       .pidx_i        (pidx_i),
       .win_seq_i     (span_seq),
       .valley_i      (valley_i),
       .committed_i   (committed_i),
-      .corr_i        (res_q.frame.corr),
-      .corr_take_i   (corr_take),
       .phase_step_i  (phase_step),
       .fwait_take_i  (fwait_take),
       .fstep_take_i  (fstep_take),
@@ -270,7 +265,6 @@ module vp_sync_window
       .fit_ready_o   (fit_ready),
       .valleys_o     (valleys),
       .early_o       (early),
-      .corr_jump_o   (corr_jump),
       .freq_settled_o(freq_settled),
       .cal_go_o      (cal_go_o),
       .handover_o    (handover),
@@ -332,7 +326,6 @@ module vp_sync_window
       .fit_ready_i      (fit_ready),
       .valleys_i        (valleys),
       .early_i          (early),
-      .corr_jump_i      (corr_jump),
       .handover_i       (handover),
       .lock_last_i      (lock_last),
       .loop_adj_i       (loop_adj),
@@ -344,7 +337,6 @@ module vp_sync_window
       .fstep_miss_o     (fstep_miss),
       .fstep_done_o     (fstep_done),
       .fit_advance_o    (fit_advance),
-      .corr_take_o      (corr_take),
       .trk_result_o     (trk_result),
       .acq_clear_o      (acq_clear),
       .servo_req_valid_o(servo_req_valid_o),
