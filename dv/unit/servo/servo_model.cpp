@@ -165,16 +165,15 @@ Trace Servo::run(const Config &cfg, const Request &req) {
   bool fstep = req.fstep && req.kind == kAcquire;
   int64_t mag = t.e_full < 0 ? -static_cast<int64_t>(t.e_full) : t.e_full;
   int64_t thresh = static_cast<int64_t>(cfg.lock_thresh & 0xFFFF);
-  bool jump = req.kind == kAcquire && !fstep && req.restep;
   bool big = req.kind == kAcquire && !fstep && mag >= 2 * thresh;
-  if (big && big_prev_ && !jump) {
+  if (big && big_prev_) {
     fstep = true;
     big = false;
   }
-  if (req.kind == kStep || big || jump) {
+  if (req.kind == kStep || big) {
     step_ = true;
     step_value_ = t.e_full;
-    big_prev_ = big && !jump;
+    big_prev_ = big;
     return t;
   }
   big_prev_ = false;

@@ -32,7 +32,7 @@ struct Request {
   uint32_t corr     = 0;  // 24 bits
   uint32_t ref_time = 0;
   bool     fstep    = false;  // frequency step, acquire jobs only
-  bool     restep   = false;  // re-step: step jobs, or an acquire job with a correction jump
+  bool     restep   = false;  // re-step, step jobs only
   bool     handover = false;  // track job with the acquire gains
   int      gain_adj = 0;      // L, or L_M for a frequency step
   int      kp_adj   = 0;      // step-down c_p of KP

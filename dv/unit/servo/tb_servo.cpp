@@ -251,7 +251,6 @@ class Bench {
       r.early = coin(0.3);
       r.committed = coin(0.3);
     }
-    if (kind == servo_model::kAcquire) r.restep = coin(0.05);
     if (kind == servo_model::kStep) r.restep = coin(0.5);
     if (kind == servo_model::kTrack) r.handover = coin(0.2);
     if (kind == servo_model::kAcquire && coin(fstep_share_)) {
@@ -519,7 +518,6 @@ class Bench {
           r.kp_adj = 0;
           r.ki_adj = 0;
           r.lock_last = false;
-          r.restep = false;
           r.fit = static_cast<int>(irand(3, 6));
           job(r, "anti_windup");
           idle(static_cast<int>(irand(1, 5)));
@@ -583,7 +581,6 @@ class Bench {
     for (int64_t e : edges) {
       Request r = make_request(servo_model::kAcquire, e, static_cast<uint32_t>(bits(24)));
       r.fstep = false;
-      r.restep = false;
       r.gain_adj = 5;
       job(r, "restep_threshold");
       idle(2);
@@ -617,7 +614,6 @@ class Bench {
         r.valleys = static_cast<int>(coin(0.3) ? (coin(0.5) ? 0 : 0x7FF) : irand(0, 600));
         int m = cfg_.frame_m ? static_cast<int>(cfg_.frame_m) : 256;
         if (coin(0.3)) r.valleys = static_cast<int>(irand(std::max(0, m - 2), m + 2));
-        r.restep = false;
         job(r, "fit_step");
         idle(static_cast<int>(irand(1, 4)));
       }
