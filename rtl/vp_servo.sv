@@ -57,7 +57,6 @@ module vp_servo
   localparam int unsigned SLOPE_GAIN_W = 18;
   localparam int unsigned DRIFT_W = DIFF_W - 16;
   localparam int unsigned DW_W = 30;
-  localparam int unsigned CARRY_W = 24;
   localparam int unsigned FRAME_LEN_W = 9;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned THRESH_W = 16;
@@ -71,6 +70,7 @@ module vp_servo
   localparam int unsigned PHASE_SHIFT = 17;
   localparam int unsigned DRIFT_SHIFT = 16;
   localparam int unsigned VALLEY_SHIFT = 8;
+  localparam int unsigned CARRY_W = DW_W - VALLEY_SHIFT;
   localparam logic [DW_W-1:0] VALLEY_HALF = DW_W'(1 << (VALLEY_SHIFT - 1));
 
   // Step-down of the lock-completing update, KP / 2 and KI / 2
