@@ -209,7 +209,7 @@ module vp_servo
       .mant_o   (fstep_mant)
   );
 
-  // A_j and B_j of the acquire step
+  // Fit gains and the step inputs of the request
   fit_t                       fit_q;
   valley_t                    valleys_q;
   logic                       early_q;
