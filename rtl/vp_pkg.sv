@@ -152,7 +152,7 @@ package vp_pkg;
   // falling at FIT_LAST, and lock needs FIT_MIN.
   localparam int unsigned FIT_W = 6;
   localparam int unsigned FIT_LAST = 48;
-  localparam int unsigned FIT_MIN = 11;
+  localparam int unsigned FIT_MIN = 10;
 
   typedef logic [FIT_W-1:0] fit_t;
 
