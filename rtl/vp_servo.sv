@@ -157,7 +157,7 @@ module vp_servo
   // only 2, and its upper bit equals that of c_i, so synthesis keeps one of its
   // three bits.
   localparam int unsigned ADJ_KEPT_FLOPS = GAIN_ADJ_W - 1 + 1 + STEP_ADJ_W;
-  localparam int unsigned STEP_FLOPS = FIT_W + VALLEY_W + 3 + MUL_A_W + DRIFT_W + DW_W + CARRY_W;
+  localparam int unsigned STEP_FLOPS = FIT_W + VALLEY_W + 4 + MUL_A_W + DRIFT_W + DW_W + CARRY_W;
   localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
       ADJ_KEPT_FLOPS + 2 + STEP_FLOPS;
   localparam int unsigned RESULT_FLOPS = 2 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 5;
@@ -200,6 +200,7 @@ module vp_servo
   step_adj_t                kp_adj_q;
   step_adj_t                ki_adj_q;
   logic                     lock_last_q;
+  logic                     corr_valid_q;
   gain_t                    gain_i;
   gain_t                    gain_p;
   logic       [MUL_A_W-1:0] fstep_mant;
@@ -578,7 +579,9 @@ module vp_servo
   assign err_big = (err_mag[TIME_W-1:THRESH_W+1] != '0) || (err_low >= step_thresh);
 
   // An acquire update over the threshold is a re-step, or a frequency step when
-  // the accepted frame before it was a re-step on the threshold too. Below
+  // the accepted frame before it was a re-step on the threshold too and this
+  // frame has CORR_VALID set. Without CORR_VALID a second jump is taken as
+  // another hop delay, because hops can complete in consecutive frames. Below
   // it, the update that completes the lock takes the first hand-over pair,
   // and every other one becomes an acquire step.
   logic acq_check;
@@ -589,8 +592,8 @@ module vp_servo
   logic to_acq_step;
 
   assign acq_check = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q;
-  assign to_restep = acq_check && err_big && !big_prev_q;
-  assign to_fstep = acq_check && err_big && big_prev_q;
+  assign to_restep = acq_check && err_big && !(big_prev_q && corr_valid_q);
+  assign to_fstep = acq_check && err_big && big_prev_q && corr_valid_q;
 
   assign err_lock = (err_mag[TIME_W-1:THRESH_W+1] == '0) &&
       (err_low < (THRESH_W + 2)'(cfg_i.lock_thresh));
@@ -678,6 +681,7 @@ module vp_servo
       kp_adj_q <= req_i.kp_adj;
       ki_adj_q <= req_i.ki_adj;
       lock_last_q <= req_i.lock_last;
+      corr_valid_q <= req_i.corr_valid;
       handover_q <= req_i.handover && (req_i.kind == SJ_TRK);
       fit_q <= req_i.fit;
       valleys_q <= req_i.valleys;
@@ -899,7 +903,6 @@ module vp_servo
 
   assign unused_signals = ^{
     req_i.seq,
-    req_i.corr_valid,
     cfg_i.gate_en,
     cfg_i.win,
     cfg_i.win_grow,
