@@ -161,12 +161,12 @@ Trace Servo::run(const Config &cfg, const Request &req) {
   fit_ = false;
 
   // An acquire update over the threshold re-steps, or takes a frequency step
-  // right after a re-step on the threshold
+  // right after a re-step on the threshold when its CORR_VALID is set
   bool fstep = req.fstep && req.kind == kAcquire;
   int64_t mag = t.e_full < 0 ? -static_cast<int64_t>(t.e_full) : t.e_full;
   int64_t thresh = static_cast<int64_t>(cfg.lock_thresh & 0xFFFF);
   bool big = req.kind == kAcquire && !fstep && mag >= 2 * thresh;
-  if (big && big_prev_) {
+  if (big && big_prev_ && req.corr_valid) {
     fstep = true;
     big = false;
   }

@@ -38,6 +38,7 @@ struct Request {
   int      kp_adj   = 0;      // step-down c_p of KP
   int      ki_adj   = 0;      // step-down c_i of KI, loop updates only
   bool     lock_last = false;  // an acquire update with a small error locks
+  bool     corr_valid = true;  // the frame's CORR_VALID
   int      fit      = 3;       // fit index j, 6 bits
   int      valleys  = 0;       // valley count n of the report, 11 bits
   bool     early    = false;   // the first valley after the report was committed at R + 1

@@ -246,6 +246,7 @@ class Bench {
       r.kp_adj = static_cast<int>(adj_rng_() & 7);
       r.ki_adj = static_cast<int>(adj_rng_() & 7);
       r.lock_last = (adj_rng_() & 1) != 0;
+      r.corr_valid = coin(0.6);
       r.fit = static_cast<int>(coin(0.8) ? irand(3, 48) : irand(0, 63));
       r.valleys = static_cast<int>(coin(0.7) ? irand(0, 40) : bits(11));
       r.early = coin(0.3);
@@ -272,7 +273,7 @@ class Bench {
     top_->req_corr_i = r.corr;
     top_->req_ref_time_i = r.ref_time;
     top_->req_seq_i = static_cast<uint8_t>(bits(8));
-    top_->req_corr_valid_i = r.kind == servo_model::kTrack ? 1 : static_cast<uint8_t>(bits(1));
+    top_->req_corr_valid_i = r.kind == servo_model::kTrack ? 1 : r.corr_valid;
     top_->req_fstep_i = r.fstep;
     top_->req_restep_i = r.restep;
     top_->req_handover_i = r.handover;
@@ -589,6 +590,20 @@ class Bench {
       r.gain_adj = static_cast<int>(irand(0, 8));
       job(r, "frequency_step");
       idle(2);
+    }
+
+    // A second frame over the threshold takes the frequency step only with
+    // CORR_VALID set
+    for (int cv = 0; cv < 2; ++cv) {
+      for (int k = 0; k < 3; ++k) {
+        Request r = make_request(servo_model::kAcquire, k == 1 ? -3 * t2 : 3 * t2,
+                                 static_cast<uint32_t>(bits(24)));
+        r.fstep = false;
+        r.corr_valid = k == 0 || cv == 1;
+        r.gain_adj = 5;
+        job(r, cv ? "threshold_pair_valid" : "threshold_pair_clear");
+        idle(2);
+      }
     }
   }
 
