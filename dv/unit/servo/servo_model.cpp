@@ -70,42 +70,25 @@ int64_t Servo::estimate(const Config &cfg) const {
 // Least-squares gains
 // =============================================================================
 
-// First fit: frames at positions 1 and 3 .. j, N = j - 1 of them. With
-// s = sum x, q = sum x^2 and D = N q - s^2: b_j = (N j - s) / D and
-// a_j = 1/N + (N j - s)^2 / (N D).
-// Second fit: phases of its own for the frames at 1, 3 and at 4 .. j, with
-// N = j - 3 in the second group. The first group adds 2 to the spread of the
-// second, N (N^2 - 1) / 12, so with E = 24 + N (N^2 - 1): b_j = 6 (N - 1) / E
-// and a_j = 1/N + 3 (N - 1)^2 / E = (E + 3 N (N - 1)^2) / (N E).
-// A_j = round(2^17 a_j) and B_j = round(2^19 b_j), rounded half up.
-void fit_gains(int fit, bool split, uint32_t &phase_gain, uint32_t &slope_gain) {
-  int first = split ? 5 : 4;
-  int j = fit < first ? first : (fit > 48 ? 48 : fit);
-  __int128 a_num, a_den, b_num, b_den;
-  if (split) {
-    __int128 n = j - 3;
-    __int128 e = 24 + n * (n * n - 1);
-    b_num = 6 * (n - 1);
-    b_den = e;
-    a_num = e + 3 * n * (n - 1) * (n - 1);
-    a_den = n * e;
-  } else {
-    __int128 n = j - 1;
-    __int128 s = 1;
-    __int128 q = 1;
-    for (int x = 3; x <= j; ++x) {
-      s += x;
-      q += static_cast<__int128>(x) * x;
-    }
-    __int128 d = n * q - s * s;
-    __int128 lead = n * j - s;
-    b_num = lead;
-    b_den = d;
-    a_num = d + lead * lead;
-    a_den = n * d;
+// Frames at positions 1 and 3 .. j, N = j - 1 of them. With s = sum x,
+// q = sum x^2 and D = N q - s^2: b_j = (N j - s) / D and
+// a_j = 1/N + (N j - s)^2 / (N D). A_j = round(2^17 a_j) and
+// B_j = round(2^19 b_j), rounded half up.
+void fit_gains(int fit, uint32_t &phase_gain, uint32_t &slope_gain) {
+  int j = fit < 4 ? 4 : (fit > 48 ? 48 : fit);
+  __int128 n = j - 1;
+  __int128 s = 1;
+  __int128 q = 1;
+  for (int x = 3; x <= j; ++x) {
+    s += x;
+    q += static_cast<__int128>(x) * x;
   }
+  __int128 d = n * q - s * s;
+  __int128 lead = n * j - s;
+  __int128 a_num = d + lead * lead;
+  __int128 a_den = n * d;
   phase_gain = static_cast<uint32_t>(((a_num << 18) + a_den) / (2 * a_den));
-  slope_gain = static_cast<uint32_t>(((b_num << 20) + b_den) / (2 * b_den));
+  slope_gain = static_cast<uint32_t>(((lead << 20) + d) / (2 * d));
 }
 
 // =============================================================================
@@ -121,7 +104,7 @@ void Servo::step_update(const Config &cfg, const Request &req, bool fstep, Trace
   uint64_t recip_m = (2 * num + m) / (2 * m);
   uint32_t phase_gain = 0;
   uint32_t slope_gain = 0;
-  fit_gains(req.fit & 0x3F, req.split, phase_gain, slope_gain);
+  fit_gains(req.fit & 0x3F, phase_gain, slope_gain);
   uint64_t g = fstep ? recip_m : (static_cast<uint64_t>(slope_gain) * recip_m) >> 18;
 
   t.e = saturate(t.e_full, 18);

@@ -40,7 +40,6 @@ struct Request {
   bool     lock_last = false;  // an acquire update with a small error locks
   bool     corr_valid = true;  // the frame's CORR_VALID
   int      fit      = 3;       // fit index j, 6 bits
-  bool     split    = false;   // the frame at j = 4 took a re-step: second fit
   int      valleys  = 0;       // valley count n of the report, 11 bits
   bool     early    = false;   // the first valley after the report was committed at R + 1
   bool     committed = false;  // a valley is committed and not passed, at D + 18
@@ -98,9 +97,8 @@ class Servo {
   int64_t  carry_      = 0;      // drift carried to the next frame's e_full
 };
 
-// Least-squares gains A_j and B_j of the acquire step, j held to 4 .. 48 in
-// the first fit and to 5 .. 48 in the second
-void fit_gains(int fit, bool split, uint32_t &phase_gain, uint32_t &slope_gain);
+// Least-squares gains A_j and B_j of the acquire step, j held to 4 .. 48
+void fit_gains(int fit, uint32_t &phase_gain, uint32_t &slope_gain);
 
 int64_t saturate(__int128 v, int bits);
 

@@ -248,7 +248,6 @@ class Bench {
       r.lock_last = (adj_rng_() & 1) != 0;
       r.corr_valid = coin(0.6);
       r.fit = static_cast<int>(coin(0.8) ? irand(3, 48) : irand(0, 63));
-      r.split = coin(0.4);
       r.valleys = static_cast<int>(coin(0.7) ? irand(0, 40) : bits(11));
       r.early = coin(0.3);
       r.committed = coin(0.3);
@@ -283,7 +282,6 @@ class Bench {
     top_->req_ki_adj_i = static_cast<uint8_t>(r.ki_adj);
     top_->req_lock_last_i = r.lock_last;
     top_->req_fit_i = static_cast<uint8_t>(r.fit);
-    top_->req_split_i = r.split;
     top_->req_valleys_i = static_cast<uint16_t>(r.valleys);
     top_->req_early_i = r.early;
     top_->committed_i = r.committed;
@@ -390,7 +388,6 @@ class Bench {
     top_->req_ki_adj_i = static_cast<uint8_t>(adj_rng_() & 7);
     top_->req_lock_last_i = static_cast<uint8_t>(adj_rng_() & 1);
     top_->req_fit_i = static_cast<uint8_t>(bits(6));
-    top_->req_split_i = static_cast<uint8_t>(bits(1));
     top_->req_valleys_i = static_cast<uint16_t>(bits(11));
     top_->req_early_i = static_cast<uint8_t>(bits(1));
   }
@@ -610,15 +607,13 @@ class Bench {
     }
   }
 
-  // Acquire steps over every fit index of both fits, with the ends of n, e
-  // and I_MAX
+  // Acquire steps over every fit index, with the ends of n, e and I_MAX
   void test_fit_steps() {
-    for (int round = 0; round < 8; ++round) {
-      int variant = round % 4;
+    for (int round = 0; round < 4; ++round) {
       Config c = reset_config();
-      c.frame_m = static_cast<uint32_t>(variant == 0 ? 16 : (variant == 1 ? 1 : irand(0, 255)));
-      c.i_max = variant == 3 ? static_cast<uint32_t>(irand(1, 1 << 20)) : 0x20000000;
-      c.lock_thresh = variant == 2 ? 0xFFFF : 1u << fine_w_;
+      c.frame_m = static_cast<uint32_t>(round == 0 ? 16 : (round == 1 ? 1 : irand(0, 255)));
+      c.i_max = round == 3 ? static_cast<uint32_t>(irand(1, 1 << 20)) : 0x20000000;
+      c.lock_thresh = round == 2 ? 0xFFFF : 1u << fine_w_;
       set_off(true);
       apply_config(c);
       idle(4);
@@ -631,7 +626,6 @@ class Bench {
         r.fstep = false;
         r.lock_last = false;
         r.fit = fit;
-        r.split = round >= 4;
         r.valleys = static_cast<int>(coin(0.3) ? (coin(0.5) ? 0 : 0x7FF) : irand(0, 600));
         int m = cfg_.frame_m ? static_cast<int>(cfg_.frame_m) : 256;
         if (coin(0.3)) r.valleys = static_cast<int>(irand(std::max(0, m - 2), m + 2));

@@ -36,7 +36,6 @@ module vp_servo_tb
     input logic [ 2:0] req_ki_adj_i,
     input logic        req_lock_last_i,
     input logic [ 5:0] req_fit_i,
-    input logic        req_split_i,
     input logic [10:0] req_valleys_i,
     input logic        req_early_i,
     input logic [15:0] lock_thresh_i,
@@ -107,7 +106,6 @@ module vp_servo_tb
     req.ki_adj     = req_ki_adj_i;
     req.lock_last  = req_lock_last_i;
     req.fit        = req_fit_i;
-    req.split      = req_split_i;
     req.valleys    = req_valleys_i;
     req.early      = req_early_i;
   end
