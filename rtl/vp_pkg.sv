@@ -149,13 +149,10 @@ package vp_pkg;
   typedef logic [STEP_ADJ_W-1:0] step_adj_t;
 
   // Fit index j of the acquisition, held at its largest code. The gains stop
-  // falling at FIT_LAST, and lock needs FIT_MIN. The frame at FIT_SPLIT takes
-  // a re-step without CORR_VALID, and after any re-step there the acquire
-  // steps take the gains of the second fit.
+  // falling at FIT_LAST, and lock needs FIT_MIN.
   localparam int unsigned FIT_W = 6;
   localparam int unsigned FIT_LAST = 48;
   localparam int unsigned FIT_MIN = 10;
-  localparam int unsigned FIT_SPLIT = 4;
 
   typedef logic [FIT_W-1:0] fit_t;
 
@@ -171,7 +168,6 @@ package vp_pkg;
     logic       handover;
     logic       lock_last;
     fit_t       fit;
-    logic       split;
     valley_t    valleys;
     logic       early;
     gain_adj_t  gain_adj;

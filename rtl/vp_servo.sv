@@ -157,7 +157,7 @@ module vp_servo
   // only 2, and its upper bit equals that of c_i, so synthesis keeps one of its
   // three bits.
   localparam int unsigned ADJ_KEPT_FLOPS = GAIN_ADJ_W - 1 + 1 + STEP_ADJ_W;
-  localparam int unsigned STEP_FLOPS = FIT_W + 1 + VALLEY_W + 4 + MUL_A_W + DRIFT_W + DW_W + CARRY_W;
+  localparam int unsigned STEP_FLOPS = FIT_W + VALLEY_W + 4 + MUL_A_W + DRIFT_W + DW_W + CARRY_W;
   localparam int unsigned WORK_FLOPS = 2 * TIME_W + CORR_W + 2 * ACC_W + 2 + INTEG_W + 6 +
       ADJ_KEPT_FLOPS + 2 + STEP_FLOPS;
   localparam int unsigned RESULT_FLOPS = 2 * TIME_W + INTEG_W + FREQ_W + PERIOD_W + 5;
@@ -212,7 +212,6 @@ module vp_servo
 
   // Fit gains and the step inputs of the request
   fit_t                       fit_q;
-  logic                       split_q;
   valley_t                    valleys_q;
   logic                       early_q;
   logic                       old_word_q;
@@ -221,7 +220,6 @@ module vp_servo
   logic    [     MUL_A_W-1:0] slope_q;
 
   vp_fit_gain_rom u_fit_gain (
-      .split_i     (split_q),
       .fit_i       (fit_q),
       .phase_gain_o(phase_gain),
       .slope_gain_o(slope_gain)
@@ -686,7 +684,6 @@ module vp_servo
       corr_valid_q <= req_i.corr_valid;
       handover_q <= req_i.handover && (req_i.kind == SJ_TRK);
       fit_q <= req_i.fit;
-      split_q <= req_i.split;
       valleys_q <= req_i.valleys;
       early_q <= req_i.early;
     end else if (err_load_q) begin

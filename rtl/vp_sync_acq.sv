@@ -29,7 +29,6 @@ module vp_sync_acq
     input logic fstep_miss_i,
     input logic fstep_done_i,
     input logic fstep_first_i,
-    input logic restep_done_i,
     input logic fit_advance_i,
     input logic trk_result_i,
     input logic lock_i,
@@ -41,8 +40,6 @@ module vp_sync_acq
     output logic      fstep_due_o,
     output fit_t      fit_o,
     output logic      fit_ready_o,
-    output logic      fit_split_o,
-    output logic      split_o,
     output valley_t   valleys_o,
     output logic      early_o,
     output logic      freq_settled_o,
@@ -64,7 +61,6 @@ module vp_sync_acq
   localparam logic [HAND_W-1:0] HAND_LAST = HAND_W'(31);
   localparam fit_t FIT_MAX = '1;
   localparam fit_t FIT_FSTEP = fit_t'(3);
-  localparam fit_t FIT_RESTEP = fit_t'(FIT_SPLIT);
 
   // ===========================================================================
   // State
@@ -76,8 +72,6 @@ module vp_sync_acq
   logic                 fstep_due_d;
   fit_t                 fit_q;
   fit_t                 fit_d;
-  logic                 split_q;
-  logic                 split_d;
   logic                 freq_q;
   logic                 freq_d;
   logic                 cal_go_q;
@@ -96,8 +90,8 @@ module vp_sync_acq
 
   // verilog_format: off
   localparam int unsigned STEP_FLOPS   = $bits(fwait_q) + $bits(fstep_due_q) + $bits(fit_q) +
-                                         $bits(split_q) + $bits(freq_q) + $bits(cal_go_q) +
-                                         $bits(hand_q) + $bits(hand_on_q);
+                                         $bits(freq_q) + $bits(cal_go_q) + $bits(hand_q) +
+                                         $bits(hand_on_q);
   localparam int unsigned SPAN_FLOPS   = $bits(stage_q) + $bits(frames_q) + $bits(pidx_one_q) +
                                          $bits(len_q) + $bits(valleys_q) + $bits(valley_q) +
                                          $bits(early_q);
@@ -160,7 +154,6 @@ module vp_sync_acq
     fwait_d = fwait_q;
     fstep_due_d = fstep_due_q;
     fit_d = fit_q;
-    split_d = split_q;
     freq_d = freq_q;
     cal_go_d = cal_go_q;
     hand_d = hand_q;
@@ -180,7 +173,6 @@ module vp_sync_acq
     if (phase_step_i) begin
       fwait_d = 1'b1;
       fit_d   = fit_t'(1);
-      split_d = 1'b0;
       freq_d  = 1'b0;
     end else if (fit_advance_i) begin
       fit_d = fit_next;
@@ -199,25 +191,17 @@ module vp_sync_acq
     // Settled by the frequency step that follows a phase step. Every
     // frequency step starts the fit again at j = 3.
     if (fstep_done_i) begin
-      fit_d   = FIT_FSTEP;
-      split_d = 1'b0;
+      fit_d = FIT_FSTEP;
       if (fstep_first_i) begin
         freq_d   = 1'b1;
         cal_go_d = 1'b1;
       end
     end
 
-    // A re-step of the frame at j = 4, for any reason, splits the fit in two
-    // phases with one slope
-    if (restep_done_i && (fit_q == FIT_RESTEP)) begin
-      split_d = 1'b1;
-    end
-
     if (clear_i) begin
       fwait_d = 1'b0;
       fstep_due_d = 1'b0;
       fit_d = '0;
-      split_d = 1'b0;
       freq_d = 1'b0;
       hand_on_d = 1'b0;
     end
@@ -236,7 +220,7 @@ module vp_sync_acq
   assign span = frames_q + SUM_W'(pidx_one_q) - SUM_W'(valley_q);
 
   assign gate_en = judge_i || stage_q || phase_step_i || fwait_take_i || fstep_take_i || fstep_miss_i ||
-      fstep_done_i || restep_done_i || fit_advance_i || trk_result_i || lock_i || clear_i ||
+      fstep_done_i || fit_advance_i || trk_result_i || lock_i || clear_i ||
       (off_i && cal_go_q);
 
   vp_clock_gate #(
@@ -253,7 +237,6 @@ module vp_sync_acq
       fwait_q <= 1'b0;
       fstep_due_q <= 1'b0;
       fit_q <= '0;
-      split_q <= 1'b0;
       freq_q <= 1'b0;
       cal_go_q <= 1'b0;
       hand_q <= '0;
@@ -269,7 +252,6 @@ module vp_sync_acq
       fwait_q <= fwait_d;
       fstep_due_q <= fstep_due_d;
       fit_q <= fit_d;
-      split_q <= split_d;
       freq_q <= freq_d;
       cal_go_q <= cal_go_d && !off_i;
       hand_q <= hand_d;
@@ -322,8 +304,6 @@ module vp_sync_acq
   assign fstep_due_o = fstep_due_q;
   assign fit_o = fit_next;
   assign fit_ready_o = (fit_next >= fit_t'(FIT_MIN));
-  assign fit_split_o = (fit_q == FIT_RESTEP - 1'b1);
-  assign split_o = split_q;
   assign valleys_o = valleys_q;
   assign early_o = early_q;
   assign freq_settled_o = freq_q;
@@ -341,7 +321,6 @@ module vp_sync_acq
   `VP_ASSERT(a_settled_needs_go, freq_settled_o |-> cal_go_o, clk_i, rst_ni)
   `VP_ASSERT(a_fstep_once, fstep_take_i |=> !fstep_due_o, clk_i, rst_ni)
   `VP_ASSERT(a_fit_order, fwait_o |-> fit_q == fit_t'(1), clk_i, rst_ni)
-  `VP_ASSERT(a_split_after_restep, split_o |-> fit_q >= FIT_RESTEP, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_outputs_known, {fstep_due_o, freq_settled_o, cal_go_o, loop_adj_o, kp_adj_o,
                                      ki_adj_o}, clk_i, rst_ni)
 

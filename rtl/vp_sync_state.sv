@@ -61,8 +61,6 @@ module vp_sync_state
     input  logic      fstep_due_i,
     input  fit_t      fit_i,
     input  logic      fit_ready_i,
-    input  logic      fit_split_i,
-    input  logic      split_i,
     input  valley_t   valleys_i,
     input  logic      early_i,
     input  logic      handover_i,
@@ -75,7 +73,6 @@ module vp_sync_state
     output logic      fstep_take_o,
     output logic      fstep_miss_o,
     output logic      fstep_done_o,
-    output logic      restep_done_o,
     output logic      fit_advance_o,
     output logic      trk_result_o,
     output logic      acq_clear_o,
@@ -257,7 +254,6 @@ module vp_sync_state
   logic                fstep_take;
   logic                fstep_miss;
   logic                fstep_done;
-  logic                restep_done;
   logic                fit_advance;
   logic                acq_clear;
 
@@ -272,10 +268,7 @@ module vp_sync_state
   logic                limit_hit;
 
   assign is_jump = (outcome_q == OUT_ACCEPT) && (res_i.frame.seq != span_seq_i);
-  // A CORR_VALID change, or the first frame after a frequency step without
-  // CORR_VALID, because the modules above convert their residence with a new y
-  assign restep = (state_q == ST_ACQUIRE) &&
-      ((res_i.frame.corr_valid != step_cv_q) || (fit_split_i && !res_i.frame.corr_valid));
+  assign restep = (state_q == ST_ACQUIRE) && (res_i.frame.corr_valid != step_cv_q);
 
   // Step arrival in two halves, the lower one registered with its borrow
   assign step_arrival = {
@@ -337,7 +330,6 @@ module vp_sync_state
     fstep_take = 1'b0;
     fstep_miss = 1'b0;
     fstep_done = 1'b0;
-    restep_done = 1'b0;
     fit_advance = 1'b0;
     acq_clear = 1'b0;
 
@@ -398,7 +390,6 @@ module vp_sync_state
         miss_cnt_d = '0;
         lock_clear = !servo_res_i.acq_step;
         fstep_done = servo_res_i.fstep;
-        restep_done = (outcome_q == OUT_ACCEPT) && !servo_res_i.fstep && !servo_res_i.acq_step;
         job_state_d = JOB_IDLE;
       end
 
@@ -420,7 +411,6 @@ module vp_sync_state
       req_d.lock_last = lock_last_i && fit_ready_i && res_i.frame.corr_valid &&
           (state_q == ST_ACQUIRE);
       req_d.fit = fit_i;
-      req_d.split = split_i;
       req_d.valleys = valleys_i;
       req_d.early = early_i;
       req_d.gain_adj = loop_adj_i;
@@ -711,7 +701,6 @@ module vp_sync_state
   assign fstep_take_o = fstep_take;
   assign fstep_miss_o = fstep_miss;
   assign fstep_done_o = fstep_done;
-  assign restep_done_o = restep_done;
   assign fit_advance_o = fit_advance;
   assign trk_result_o = loop_result && (req_q.kind == SJ_TRK);
   assign acq_clear_o = acq_clear;

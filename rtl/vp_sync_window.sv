@@ -221,12 +221,9 @@ module vp_sync_window
   logic      fstep_take;
   logic      fstep_miss;
   logic      fstep_done;
-  logic      restep_done;
   logic      fit_advance;
   fit_t      fit;
   logic      fit_ready;
-  logic      fit_split;
-  logic      split;
   valley_t   valleys;
   logic      early;
   logic      trk_result;
@@ -257,7 +254,6 @@ module vp_sync_window
       .fstep_miss_i  (fstep_miss),
       .fstep_done_i  (fstep_done),
       .fstep_first_i (servo_req_o.fstep),
-      .restep_done_i (restep_done),
       .fit_advance_i (fit_advance),
       .trk_result_i  (trk_result),
       .lock_i        (lock_reached),
@@ -267,8 +263,6 @@ module vp_sync_window
       .fstep_due_o   (fstep_due),
       .fit_o         (fit),
       .fit_ready_o   (fit_ready),
-      .fit_split_o   (fit_split),
-      .split_o       (split),
       .valleys_o     (valleys),
       .early_o       (early),
       .freq_settled_o(freq_settled),
@@ -330,8 +324,6 @@ module vp_sync_window
       .fstep_due_i      (fstep_due),
       .fit_i            (fit),
       .fit_ready_i      (fit_ready),
-      .fit_split_i      (fit_split),
-      .split_i          (split),
       .valleys_i        (valleys),
       .early_i          (early),
       .handover_i       (handover),
@@ -344,7 +336,6 @@ module vp_sync_window
       .fstep_take_o     (fstep_take),
       .fstep_miss_o     (fstep_miss),
       .fstep_done_o     (fstep_done),
-      .restep_done_o    (restep_done),
       .fit_advance_o    (fit_advance),
       .trk_result_o     (trk_result),
       .acq_clear_o      (acq_clear),
