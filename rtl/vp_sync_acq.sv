@@ -321,6 +321,8 @@ module vp_sync_acq
   `VP_ASSERT(a_settled_needs_go, freq_settled_o |-> cal_go_o, clk_i, rst_ni)
   `VP_ASSERT(a_fstep_once, fstep_take_i |=> !fstep_due_o, clk_i, rst_ni)
   `VP_ASSERT(a_fit_order, fwait_o |-> fit_q == fit_t'(1), clk_i, rst_ni)
+  `VP_ASSERT(a_fstep_miss_pending, fstep_miss_i |-> fwait_o || fstep_due_o, clk_i, rst_ni)
+  `VP_ASSERT(a_fstep_miss_ends, fstep_miss_i |=> !fwait_o && !fstep_due_o, clk_i, rst_ni)
   `VP_ASSERT_KNOWN(a_outputs_known, {fstep_due_o, freq_settled_o, cal_go_o, loop_adj_o, kp_adj_o,
                                      ki_adj_o}, clk_i, rst_ni)
 

@@ -453,7 +453,17 @@ module vp_sync_state
             weff_d = span_win_i;
             step_arr_d = span_arrival_i;
             fit_advance = 1'b1;
-            if (fwait_i) begin
+            if ((fwait_i || fstep_due_i) && restep) begin
+              // The correction gained or lost the hop delays, so the frequency
+              // step would read them as drift. Set A only and wait for a new
+              // phase step, as after a miss but without its event and count.
+              req_d.kind = SJ_HOLD;
+              arrival_d  = stime_t'(span_arrival_i);
+              seq_load_d = is_jump;
+              rpt_arm_d  = 1'b1;
+              stepped_d  = 1'b0;
+              fstep_miss = 1'b1;
+            end else if (fwait_i) begin
               // First window after the phase step: the arrival only, P held
               req_d.kind = SJ_HOLD;
               arrival_d  = stime_t'(span_arrival_i);
