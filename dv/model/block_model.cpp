@@ -149,17 +149,12 @@ void BlockModel::reset() {
   stepped_ = false;
   step_cv_ = false;
   freq_stepped_ = false;
-  acq_updates_ = 0;
-  e_last_ = 0;
+  fit_j_ = 0;
   handover_ = kHandover;
   a_set_ = false;
-  after_freq_step_ = false;
   thresh_restep_ = false;
   freq_settled_ = false;
   lock_count_ = 0;
-  settle_count_ = 0;
-  have_last_e_ = false;
-  last_e_ = 0;
   misses_ = 0;
   w_eff_ = 16 * one;
   arrival_ = 0;
@@ -348,6 +343,21 @@ void BlockModel::step_read(int64_t delay, int32_t old_value, uint32_t& value, ui
   }
 }
 
+// ARRIVAL after a step: the old A, then ts - Zf after an acquire update that
+// the servo turns into a step, then the new A
+void BlockModel::arrival_read(uint32_t& value, uint32_t& mask) const {
+  const StepReads& s = step_reads_;
+  if (now_ < s.report_lo + s.mid_delay) {
+    value = static_cast<uint32_t>(s.arrival);
+  } else if (now_ < s.report_hi + s.mid_delay) {
+    mask = 0;
+  } else if (now_ < s.report_lo + s.arr_delay) {
+    value = static_cast<uint32_t>(s.arrival_mid);
+  } else if (now_ < s.report_hi + s.arr_delay) {
+    mask = 0;
+  }
+}
+
 bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) const {
   addr &= 0xFFC;
   mask = 0xFFFFFFFF;
@@ -386,7 +396,7 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
     case reg::kHopDelay: value = regs_.at(reg::kHopDefault); mask = 0; return true;
     case reg::kPhaseErr:
       value = static_cast<uint32_t>(phase_err_);
-      step_read(9, step_reads_.phase_err, value, mask);
+      step_read(step_reads_.err_delay, step_reads_.phase_err, value, mask);
       return true;
     case reg::kPeriodInt:
     case reg::kPeriodFrac: {
@@ -411,7 +421,7 @@ bool BlockModel::expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) c
     case reg::kFreqEst: value = static_cast<uint32_t>(servo_.freq_est) & 0x3FFFF; return true;
     case reg::kArrival:
       value = static_cast<uint32_t>(arrival_);
-      step_read(11, step_reads_.arrival, value, mask);
+      arrival_read(value, mask);
       return true;
     case reg::kPhaseStatus: {
       // ACTIVE shows the last plan from 8 cycles after its record (section 8.1). A read
@@ -977,22 +987,22 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   time_step_.frame = f;
 
   // Reads return the new PHASE_ERR from R + 9 and the new ARRIVAL from R + 11
-  step_reads_ = {phase_err_, static_cast<int32_t>(arrival_), p.report - 2, p.report + kReportSlack};
+  step_reads_ = StepReads{};
+  step_reads_.phase_err = phase_err_;
+  step_reads_.arrival = static_cast<int32_t>(arrival_);
+  step_reads_.report_lo = p.report - 2;
+  step_reads_.report_hi = p.report + kReportSlack;
   phase_err_ = r.e_full;
   arrival_ = r.c_f;
   w_eff_ = regs_.at(reg::kWin);
   stepped_ = true;
   step_cv_ = f.corr_valid;
   freq_stepped_ = false;
+  fit_j_ = 1;
   a_set_ = false;
-  after_freq_step_ = false;
   thresh_restep_ = false;
-  acq_updates_ = 0;
-  e_last_ = 0;
   freq_settled_ = false;
   lock_count_ = 0;
-  settle_count_ = 0;
-  have_last_e_ = false;
   misses_ = 0;
   if (state_ == kLos) state_ = kAcquire;
   take_count(f.n_active, step_at + kCountAfterStep);
@@ -1020,21 +1030,23 @@ void BlockModel::shift_phase(int64_t window_k, int32_t e_full) {
   last_boundary_z_ += e_full;
 }
 
-// Gain normalization L: bit length of M + n, n the reference valleys from the
-// window's boundary, included, to the cycle of the report
+// Valley count n of section 6.2: reference valleys from the window's
+// boundary, included, to a report cycle
+int64_t BlockModel::valley_count(int64_t report) const {
+  int64_t n = next_occur_ - window_k_;
+  for (int64_t k = std::max(base_, window_k_); k < next_occur_; ++k) {
+    if (cycle_of(valley(k).z_int()) > report) --n;
+  }
+  for (int64_t k = next_occur_; k <= last_index(); ++k) {
+    if (cycle_of(valley(k).z_int()) <= report) ++n;
+  }
+  return std::max<int64_t>(0, n);
+}
+
+// Gain normalization L: bit length of M + n
 unsigned BlockModel::gain_norm(const Pending& p) {
   const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
-  // Valleys from the window's boundary up to report cycle r
-  auto valleys_to = [&](int64_t r) {
-    int64_t n = next_occur_ - window_k_;
-    for (int64_t k = std::max(base_, window_k_); k < next_occur_; ++k) {
-      if (cycle_of(valley(k).z_int()) > r) --n;
-    }
-    for (int64_t k = next_occur_; k <= last_index(); ++k) {
-      if (cycle_of(valley(k).z_int()) <= r) ++n;
-    }
-    return bit_length(m + std::max<int64_t>(0, n));
-  };
+  auto valleys_to = [&](int64_t r) { return bit_length(m + valley_count(r)); };
 
   // A valley inside the report span can fall either side of R
   const unsigned early = valleys_to(p.report + report_early_);
@@ -1049,52 +1061,90 @@ unsigned BlockModel::gain_norm(const Pending& p) {
   return valleys_to(p.report);
 }
 
-// Frequency step or re-step of a frame accepted in its window in ACQUIRE
-void BlockModel::window_step(Pending& p, int64_t cycle, bool frequency) {
+// Step of a frame accepted in its window in ACQUIRE
+void BlockModel::window_step(Pending& p, int64_t cycle, int kind, int64_t arrival_old) {
   const Frame& f = p.dec.frame;
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(window_.zf),
                                     static_cast<unsigned>(fine_w_));
+  const bool fit = kind != kReStep;
+  const int64_t step_at = p.report + (fit ? kFitStepAt : kReStepAt);
 
-  // Both steps move by the change of the error since the last loop update only
-  const int32_t drift = static_cast<int32_t>(static_cast<uint32_t>(r.e_full) - static_cast<uint32_t>(e_last_));
-  const int64_t step_at = p.report + (frequency ? kFreqStepAt : kReStepAt);
+  // A re-step moves by e_full. A frequency or acquire step moves to the fitted
+  // line and stages I, P and y (section 6.1, steps 5s to 11s).
+  int32_t value = r.e_full;
+  if (fit) {
+    StepInputs in;
+    in.corr = f.corr;
+    in.e_full = r.e_full;
+    in.c_f = r.c_f;
+    in.frequency = kind == kFrequencyStep;
+    in.j = fit_j_;
+    in.m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
+    in.p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
+    in.i_max = regs_.at(reg::kIMax);
+    in.recip.mant = regs_.at(reg::kRecip) & 0x3FFFF;
+    in.recip.shift = (regs_.at(reg::kRecip) >> 24) & 0x3F;
+    in.period_w = period_w_;
+    in.fine_w = static_cast<unsigned>(fine_w_);
+
+    // The valley count n sets the drift term, and a valley inside the report span leaves it open
+    in.n = valley_count(p.report + report_early_);
+    ServoState early = servo_;
+    const int32_t value_early = fit_step(early, in);
+    in.n = valley_count(p.report + report_late_);
+    ServoState late = servo_;
+    const int32_t value_late = fit_step(late, in);
+    in.n = valley_count(p.report);
+    value = fit_step(servo_, in);
+    if (value_early != value_late) {
+      ++ambiguities_;
+      char text[160];
+      std::snprintf(text, sizeof(text), "report at cycle %lld next to a valley that sets the step %d or %d",
+                    static_cast<long long>(p.report), value_early, value_late);
+      notes_.push_back(text);
+    }
+    y_log_.push_back({p.report - 2, servo_.freq_est});
+    stage_after_report(p.report, kWordFitStep, kWordFitStep, servo_.period);
+  }
+
   time_step_ = TimeStep{};
   time_step_.pending = true;
   time_step_.at = step_at;
-  time_step_.frequency = frequency;
-  time_step_.value = drift;
+  time_step_.fit = fit;
+  time_step_.value = value;
   time_step_.window_k = window_k_;
   time_step_.frame = f;
-  arrival_ = r.c_f + e_last_;
+
+  // PHASE_ERR reads e_full from S, ARRIVAL the new A from S + 2, and after an
+  // acquire update that the servo turns into a step ts - Zf from D + 1. A read
+  // is checked a cycle or two after its access, so two cycles either side of
+  // the report span stay unchecked.
+  const bool servo_turned = kind == kAcquireStep || thresh_restep_ || (kind == kFrequencyStep && freq_stepped_);
+  step_reads_ = StepReads{};
+  step_reads_.phase_err = phase_err_;
+  step_reads_.arrival = static_cast<int32_t>(arrival_old);
+  step_reads_.report_lo = p.report + report_early_ - 2;
+  step_reads_.report_hi = p.report + report_late_ + 2;
+  step_reads_.err_delay = step_at - p.report;
+  step_reads_.arr_delay = step_at - p.report + 2;
+  step_reads_.mid_delay = servo_turned ? kDecideAfterReport + 1 : step_reads_.arr_delay;
+  step_reads_.arrival_mid = wrap32(static_cast<int64_t>(p.ts) - window_.zf);
+
+  arrival_ = wrap32(static_cast<int64_t>(p.ts) - window_.zf - value);
   w_eff_ = regs_.at(reg::kWin);
   step_cv_ = f.corr_valid;
-  lock_count_ = 0;
+  if (kind != kAcquireStep) lock_count_ = 0;
   misses_ = 0;
   phase_err_ = r.e_full;
   take_count(f.n_active, step_at + kCountAfterStep);
-  if (frequency) {
-    // I grows by D/(2M), the drift of two frames, through R(M) = round(2^(17 + L_M) / M)
+  if (kind == kFrequencyStep) {
     freq_stepped_ = true;
     freq_settled_ = true;
-    after_freq_step_ = true;
-    const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
-    unsigned l_m = 0;
-    while ((int64_t{1} << l_m) < m) ++l_m;
-    Gain ki;
-    ki.mant = static_cast<uint32_t>(round_div(int64_t{1} << (17 + l_m), m));
-    ki.shift = 18 + l_m;
-    Gain recip;
-    recip.mant = regs_.at(reg::kRecip) & 0x3FFFF;
-    recip.shift = (regs_.at(reg::kRecip) >> 24) & 0x3F;
-    const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
-    servo_update(servo_, static_cast<int32_t>(saturate(drift, 18)), Gain{}, ki, p_nom, regs_.at(reg::kIMax), recip,
-                 period_w_);
-    y_log_.push_back({p.report - 2, servo_.freq_est});
-    stage_after_report(p.report, kWordAcquire, kWordAcquire, servo_.period);
   }
-  char text[160];
-  std::snprintf(text, sizeof(text), "%s at cycle %lld: e_full %d, seq %u, A %lld, Zf %lld, ts %u, corr %u",
-                frequency ? "frequency step" : "re-step", static_cast<long long>(cycle), r.e_full, f.seq,
+  static const char* const names[] = {"re-step", "frequency step", "acquire step"};
+  char text[200];
+  std::snprintf(text, sizeof(text), "%s at cycle %lld: e_full %d, seq %u, j %u, step %d, A %lld, Zf %lld, ts %u, corr %u",
+                names[kind], static_cast<long long>(cycle), r.e_full, f.seq, fit_j_, value,
                 static_cast<long long>(arrival_), static_cast<long long>(window_.zf), p.ts, f.corr);
   notes_.push_back(text);
   end_window(cycle, f.corr_valid ? 0 : 1);
@@ -1108,6 +1158,7 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(window_.zf),
                                     static_cast<unsigned>(fine_w_));
 
+  const int64_t arrival_old = arrival_;
   arrival_ = wrap32(static_cast<int64_t>(p.ts) - window_.zf);
   w_eff_ = regs_.at(reg::kWin);
 
@@ -1148,15 +1199,13 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   if (jump) n_records_.clear();
   arm_command(f, p.report + kArmAfterReport);
 
-  // Frequency step on the first window after the phase step, then re-steps
-  // on a change of CORR_VALID or a large error
+  // In ACQUIRE: A at j = 2, the frequency step at j = 3, then acquire steps,
+  // re-steps on a change of CORR_VALID or a large error, and the lock update
   const int32_t thresh = static_cast<int32_t>(regs_.at(reg::kLock) & 0xFFFF);
   if (state_ == kAcquire) {
-    const bool over = std::llabs(int64_t{r.e_full}) >= 2 * int64_t{thresh};
-    bool frequency = false;
-    bool step = true;
-    if (!freq_stepped_ && !a_set_) {
-      // The first window after the phase step only sets A; P holds at P_NOM + I
+    fit_j_ = std::min(fit_j_ + 1, 255u);
+    if (!a_set_) {
+      // The window at j = 2 only sets A; P holds at P_NOM + I
       a_set_ = true;
       const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
       stage_after_report(p.report, kWordHold, kWordHold, held_period(servo_.integ, p_nom, period_w_));
@@ -1166,53 +1215,52 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
       return;
     }
     if (!freq_stepped_) {
-      frequency = true;
-    } else if (after_freq_step_) {
-      after_freq_step_ = false;
-    } else if (f.corr_valid != step_cv_) {
-      thresh_restep_ = false;
-    } else if (over) {
-      // An error that returns right after a re-step on the threshold is a frequency error
-      frequency = thresh_restep_;
-      thresh_restep_ = !thresh_restep_;
-    } else {
-      step = false;
-      thresh_restep_ = false;
-    }
-    if (step) {
-      window_step(p, cycle, frequency);
+      window_step(p, cycle, kFrequencyStep, arrival_old);
       return;
     }
+    const bool over = std::llabs(int64_t{r.e_full}) >= 2 * int64_t{thresh};
+    if (f.corr_valid != step_cv_) {
+      thresh_restep_ = false;
+      window_step(p, cycle, kReStep, arrival_old);
+      return;
+    }
+    if (over) {
+      // An error that returns right after a re-step on the threshold is a frequency error
+      const bool frequency = thresh_restep_;
+      thresh_restep_ = !thresh_restep_;
+      window_step(p, cycle, frequency ? kFrequencyStep : kReStep, arrival_old);
+      return;
+    }
+    thresh_restep_ = false;
+
+    // Lock on a counting update at LOCK_COUNT - 1 or more with j at 2·LOCK_COUNT + 3 or more
+    const unsigned need = (regs_.at(reg::kLock) >> 16) & 0xF;
+    const bool counting = f.corr_valid && std::abs(r.e) < thresh;
+    if (counting && lock_count_ + 1 >= need && fit_j_ >= 2 * need + 3) {
+      const unsigned norm = gain_norm(p);
+      servo_job(p.report - 2, p.report + kReportSlack, p, false, window_.zf, norm + 1, norm + 1);
+      misses_ = 0;
+      state_ = kTrack;
+      locked_ = true;
+      lock_cycle_ = cycle;
+      handover_ = 0;
+      raise(kEvLock, cycle);
+      end_window(cycle, 0);
+      return;
+    }
+    if (counting) {
+      lock_count_ = std::min(lock_count_ + 1, 15u);
+    } else if (std::abs(r.e) >= thresh) {
+      lock_count_ = 0;
+    }
+    window_step(p, cycle, kAcquireStep, arrival_old);
+    return;
   }
 
   // Servo
   const int64_t lo = p.report - 2;
   const int64_t hi = p.report + kReportSlack;
   const unsigned norm = gain_norm(p);
-  if (state_ == kAcquire) {
-    // Only the update that completes the lock takes the gains of hand-over update 0
-    const unsigned need = (regs_.at(reg::kLock) >> 16) & 0xF;
-    const bool counting = f.corr_valid && std::abs(r.e) < thresh;
-    const bool completes = counting && lock_count_ + 1 >= need;
-    const unsigned c = completes ? 1 : 0;
-    servo_job(lo, hi, p, false, window_.zf, norm + c, norm + c);
-    have_last_e_ = true;
-    if (counting) {
-      ++lock_count_;
-    } else if (std::abs(r.e) >= thresh) {
-      lock_count_ = 0;
-    }
-    misses_ = 0;
-    if (completes) {
-      state_ = kTrack;
-      locked_ = true;
-      lock_cycle_ = cycle;
-      handover_ = 0;
-      raise(kEvLock, cycle);
-    }
-    end_window(cycle, f.corr_valid ? 0 : 1);
-    return;
-  }
   if (f.corr_valid) {
     // Hand-over: KP_ACQ by 2^c_p and KI_ACQ by 2^c_i in update h after lock
     if (handover_ < kHandover) {
@@ -1249,7 +1297,6 @@ void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p,
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_update(servo_, r.e, kp, ki, p_nom, regs_.at(reg::kIMax), recip, period_w_);
   y_log_.push_back({cycle_lo, servo_.freq_est});
-  e_last_ = r.e_full;
 
   const int64_t word = state_ == kAcquire ? kWordAcquire : kWordTrack;
   stage_after_report(p.report, word, word, servo_.period);
@@ -1310,9 +1357,10 @@ void BlockModel::outcome_miss(int64_t cycle, bool at_hold_end) {
     } else {
       stage_after_report(cycle, kWordHold, kWordHold, held);
     }
+    // A miss at j = 2 or 3 waits for a new phase step; a later one advances j
+    fit_j_ = std::min(fit_j_ + 1, 255u);
     lock_count_ = 0;
     ++misses_;
-    after_freq_step_ = false;
     if (stepped_ && !freq_stepped_) {
       stepped_ = false;
       next_window_k_ = -1;
@@ -1375,8 +1423,8 @@ void BlockModel::enter_off(int64_t cycle) {
   servo_.period = p_nom;
   y_log_.push_back({cycle, 0});
 
-  // A frequency step is abandoned when OFF begins before its step cycle (section 15)
-  if (time_step_.pending && time_step_.frequency && cycle < time_step_.at) time_step_.pending = false;
+  // A frequency or acquire step is abandoned when OFF begins before its step cycle (section 15)
+  if (time_step_.pending && time_step_.fit && cycle < time_step_.at) time_step_.pending = false;
 
   // A pending command and a late count change are dropped without an event (section 8.2)
   cmd_pending_ = false;

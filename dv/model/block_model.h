@@ -30,7 +30,8 @@ constexpr int64_t kReportSpan = 1;  // a frame decoded to its end is reported wi
 // Window decision D and the cycle whose ending edge writes the staged period word
 constexpr int64_t kDecideAfterReport = 3;  // D = R + 3
 constexpr int64_t kDecideAfterHold = 1;    // D = C + RX_HOLD + 1 without a leading edge
-constexpr int64_t kWordAcquire = 18;       // acquire update and frequency step, D + 18
+constexpr int64_t kWordAcquire = 18;       // update in ACQUIRE, the one that completes a lock, D + 18
+constexpr int64_t kWordFitStep = 18;       // frequency step and acquire step, D + XX_STAGE (placeholder)
 constexpr int64_t kWordTrack = 17;
 constexpr int64_t kWordHold = 4;
 constexpr int64_t kActiveAfterCommit = 12;  // PHASE_STATUS.ACTIVE follows a plan from here
@@ -39,7 +40,7 @@ constexpr int64_t kActiveAfterRecord = 8;   // PHASE_STATUS.ACTIVE follows a pla
 constexpr int64_t kRecordGap = 8;           // least spacing of two records
 constexpr int64_t kPhaseStepAt = 9;         // the time base takes a phase step in S = R + 9
 constexpr int64_t kReStepAt = 11;
-constexpr int64_t kFreqStepAt = 22;
+constexpr int64_t kFitStepAt = 22;          // frequency step and acquire step, S = R + XX_STEP (placeholder)
 constexpr int64_t kStepRecord = 4;          // step records in S + 4 and S + 13
 constexpr int64_t kStepRecordSecond = 9;
 constexpr int64_t kCountAfterReport = 9;    // STATUS.N reads an ACQUIRE frame's count from R + 9
@@ -162,6 +163,7 @@ class BlockModel {
   // Predicted register value; mask marks the bits the model is sure of
   bool expected_read(uint32_t addr, uint32_t& value, uint32_t& mask) const;
   void step_read(int64_t delay, int32_t old_value, uint32_t& value, uint32_t& mask) const;
+  void arrival_read(uint32_t& value, uint32_t& mask) const;
 
   // Observations
   unsigned state() const { return state_; }
@@ -275,8 +277,10 @@ class BlockModel {
   void maybe_start_window(int64_t cycle);
   void report(Pending& p, int64_t cycle);
   void take_step(Pending& p, int64_t cycle);
-  void window_step(Pending& p, int64_t cycle, bool frequency);
+  enum WindowStepKind : int { kReStep = 0, kFrequencyStep = 1, kAcquireStep = 2 };
+  void window_step(Pending& p, int64_t cycle, int kind, int64_t arrival_old);
   void shift_phase(int64_t window_k, int32_t e_full);
+  int64_t valley_count(int64_t report) const;
   unsigned gain_norm(const Pending& p);
   void accept(Pending& p, int64_t cycle);
   void outcome_miss(int64_t cycle, bool at_hold_end = false);
@@ -351,18 +355,13 @@ class BlockModel {
   bool locked_ = false;
   bool stepped_ = false;
   bool step_cv_ = false;
-  bool freq_stepped_ = false;  // the frame after the phase step has taken the frequency step
-  unsigned acq_updates_ = 0;   // acquire updates since the frequency step
-  int32_t e_last_ = 0;         // e_full of the last loop update, 0 after a phase or frequency step
+  bool freq_stepped_ = false;  // the frame at j = 3 has taken the frequency step
+  unsigned fit_j_ = 0;         // fit index of the last window in ACQUIRE, 1 for the phase step
   unsigned handover_ = 0;      // updates since lock in TRACK and HOLDOVER, kHandover once it ends
-  bool after_freq_step_ = false;  // the next accepted frame takes a re-step
-  bool a_set_ = false;            // the first window after the phase step has set A
+  bool a_set_ = false;         // the window at j = 2 has set A
   bool thresh_restep_ = false;    // the last accepted frame took a re-step on the threshold
   bool freq_settled_ = false;
   unsigned lock_count_ = 0;
-  unsigned settle_count_ = 0;
-  bool have_last_e_ = false;
-  int32_t last_e_ = 0;
   unsigned misses_ = 0;
   int64_t w_eff_ = 0;
   int64_t arrival_ = 0;
@@ -376,6 +375,10 @@ class BlockModel {
     int32_t arrival = 0;
     int64_t report_lo = -1000;
     int64_t report_hi = -1000;
+    int64_t err_delay = kPhaseStepAt;  // new PHASE_ERR from R + this
+    int64_t arr_delay = 11;            // new ARRIVAL from R + this
+    int64_t mid_delay = 11;            // ts - Zf from R + this, before the new ARRIVAL
+    int32_t arrival_mid = 0;
   };
   StepReads step_reads_;
 
@@ -384,12 +387,12 @@ class BlockModel {
     bool pending = false;
     int64_t at = 0;
     bool phase = false;
-    bool frequency = false;
+    bool fit = false;        // frequency step or acquire step, abandoned by OFF before S
     int32_t value = 0;       // fine steps by which the reference carrier moves
     int64_t boundary_k = 0;  // phase step: the boundary it refers to, and its sequence
     unsigned seq = 0;
     int64_t from_k = 0;      // phase step: first valley after the report
-    int64_t window_k = 0;    // re-step and frequency step: the window's boundary
+    int64_t window_k = 0;    // steps in a window: the window's boundary
     Frame frame;             // its command is armed in S + 6
   };
   TimeStep time_step_;

@@ -3,6 +3,8 @@
 // =============================================================================
 #include "servo_ref.h"
 
+#include <algorithm>
+
 namespace vp {
 
 int64_t floor_shift(int64_t value, unsigned shift) {
@@ -64,6 +66,70 @@ void servo_update(ServoState& state, int32_t e, const Gain& kp, const Gain& ki, 
 uint64_t held_period(int64_t integ, uint64_t p_nom, unsigned period_w) {
   const int64_t p = static_cast<int64_t>(p_nom) + integ;
   return static_cast<uint64_t>(clamp(p, 0, (int64_t{1} << period_w) - 1));
+}
+
+FitGains fit_gains(unsigned j) {
+  j = std::min(std::max(j, kFitFirst), kFitLast);
+
+  // Frames at 1 and 3 .. j, N = j - 1 of them
+  int64_t n = 0, sum = 0, sum_sq = 0;
+  for (int64_t x = 1; x <= static_cast<int64_t>(j); ++x) {
+    if (x == 2) continue;
+    ++n;
+    sum += x;
+    sum_sq += x * x;
+  }
+
+  // With S = N·Σx² − (Σx)² and t = N·j − Σx: b = t / S and a = (S + t²) / (N·S)
+  const int64_t spread = n * sum_sq - sum * sum;
+  const int64_t t = n * static_cast<int64_t>(j) - sum;
+  auto nearest = [](int64_t num, int64_t den) { return (2 * num + den) / (2 * den); };
+  FitGains g;
+  g.b = static_cast<uint32_t>(nearest(t << 17, spread));
+  g.a = static_cast<uint32_t>(nearest((spread + t * t) << 16, n * spread));
+  return g;
+}
+
+unsigned frame_log2(unsigned m) {
+  unsigned l = 0;
+  while ((1u << l) < m) ++l;
+  return l;
+}
+
+uint32_t frame_recip(unsigned m) {
+  const int64_t num = int64_t{1} << (17 + frame_log2(m));
+  return static_cast<uint32_t>((2 * num + m) / (2 * int64_t{m}));
+}
+
+int32_t fit_step(ServoState& state, const StepInputs& in) {
+  const int32_t e = static_cast<int32_t>(saturate(in.e_full, 18));
+  const unsigned l_m = frame_log2(in.m);
+  const uint32_t b = in.frequency ? kFreqStepB : fit_gains(in.j).b;
+
+  // Integrator through g = (B_j · R(M)) >> 16
+  const int64_t g = (int64_t{b} * frame_recip(in.m)) >> 16;
+  const int64_t product = g * e;
+  const int left = 24 - 18 - static_cast<int>(l_m);
+  const int64_t term = saturate(left >= 0 ? product * (int64_t{1} << left) : floor_shift(product, -left), 48);
+  const int64_t limit = in.i_max & 0x7FFFFFFFu;
+  const int64_t integ_old = state.integ;
+  state.integ = clamp(integ_old + term, -limit, limit);
+
+  // Period word and frequency estimate from the new I alone
+  const int64_t p = static_cast<int64_t>(in.p_nom) + state.integ;
+  state.period = static_cast<uint64_t>(clamp(p, 0, (int64_t{1} << in.period_w) - 1));
+  const int64_t i_hi = saturate(floor_shift(state.integ, 14), 18);
+  state.freq_est = static_cast<int32_t>(
+      saturate(floor_shift(i_hi * int64_t{in.recip.mant & 0x3FFFFu}, in.recip.shift & 0x3Fu), 18));
+
+  // Drift of the old word before the new one applies, and the move of c_f with y
+  const int64_t delta = saturate(floor_shift(state.integ - integ_old, 16), 18);
+  const int64_t v = floor_shift(in.n * delta, 8);
+  const int64_t c_f_new = corr_to_fine(in.corr, state.freq_est, in.fine_w);
+
+  // Phase move
+  const int64_t u = in.frequency ? int64_t{in.e_full} : floor_shift(int64_t{fit_gains(in.j).a} * e + (1 << 15), 16);
+  return static_cast<int32_t>(static_cast<uint32_t>(u + v - (c_f_new - in.c_f)));
 }
 
 }  // namespace vp

@@ -45,4 +45,41 @@ void servo_update(ServoState& state, int32_t e, const Gain& kp, const Gain& ki, 
 // Holdover word
 uint64_t held_period(int64_t integ, uint64_t p_nom, unsigned period_w);
 
+// =============================================================================
+// Steps of the acquisition
+// =============================================================================
+
+constexpr unsigned kFitFirst = 3;   // fit index of the frequency step
+constexpr unsigned kFitLast = 48;   // the gains stop falling here
+constexpr uint32_t kFreqStepB = 1u << 16;
+
+// Least-squares weights of the newest frame, A_j = round(2^16·a_j), B_j = round(2^17·b_j)
+struct FitGains {
+  uint32_t a = 0;
+  uint32_t b = 0;
+};
+FitGains fit_gains(unsigned j);
+
+// L_M = ceil(log2 M) and R(M) = round(2^(17 + L_M) / M)
+unsigned frame_log2(unsigned m);
+uint32_t frame_recip(unsigned m);
+
+struct StepInputs {
+  uint32_t corr = 0;
+  int32_t e_full = 0;
+  int64_t c_f = 0;
+  bool frequency = false;  // u = e_full and B = 2^16
+  unsigned j = kFitFirst;
+  unsigned m = 16;
+  int64_t n = 0;  // valley count of section 6.2
+  uint64_t p_nom = 0;
+  uint32_t i_max = 0;
+  Gain recip;
+  unsigned period_w = 40;
+  unsigned fine_w = 5;
+};
+
+// Steps 5s to 11s: updates I, P and y, and returns the step in fine steps
+int32_t fit_step(ServoState& state, const StepInputs& in);
+
 }  // namespace vp
