@@ -3,6 +3,9 @@
 // =============================================================================
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
+#include <random>
+#include <vector>
 
 #include "../model/loop_model.h"
 #include "testbench.h"
@@ -142,6 +145,115 @@ void selftest_link(Env& env) {
 // Servo arithmetic closed around an ideal time base
 // =============================================================================
 
+// The gain table against the formulas of section 5.3, then the phase step,
+// the frequency step and the acquire steps closed around an ideal time base
+// whose new word applies from valley n after the boundary. After the step of
+// fit index j the carrier must predict frame j + 1 where the least-squares
+// line through the timestamps of frames 1 and 3 to j does.
+void selftest_fit(Env& env) {
+  double table_worst = 0;
+  for (unsigned j = kFitFirst; j <= kFitLast; ++j) {
+    std::vector<double> x = {1.0};
+    for (unsigned i = 3; i <= j; ++i) x.push_back(i);
+    double mean = 0, sxx = 0;
+    for (double v : x) mean += v / static_cast<double>(x.size());
+    for (double v : x) sxx += (v - mean) * (v - mean);
+    const double a = 1.0 / static_cast<double>(x.size()) + (j - mean) * (j - mean) / sxx;
+    const double b = (j - mean) / sxx;
+    const FitGains g = fit_gains(j);
+    table_worst = std::max({table_worst, std::fabs(g.a - a * 65536.0), std::fabs(g.b - b * 131072.0)});
+  }
+  CHECK(table_worst <= 0.5, "A_j or B_j lies %.3f from 2^16·a_j or 2^17·b_j", table_worst);
+  CHECK(fit_gains(3).a == 65536 && fit_gains(3).b == 65536, "a_3 = 1 and b_3 = 1/2 expected");
+  CHECK(fit_gains(60).a == fit_gains(48).a && fit_gains(60).b == fit_gains(48).b, "j above 48 is taken as 48");
+  CHECK(frame_recip(1) == (1u << 17) && frame_recip(256) == (1u << 17) && frame_recip(9) == 233017,
+        "R(M) of 1, 256 or 9 is %u, %u, %u", frame_recip(1), frame_recip(256), frame_recip(9));
+  report.figure("fit_table_worst", table_worst, "LSB");
+
+  const unsigned fine_w = 5;
+  const unsigned period_w = 13 + fine_w + 24;
+  const int64_t one = 1 << fine_w;
+  const int64_t p_nom_fine = 480 * one;
+  const uint64_t p_nom = uint64_t{static_cast<uint64_t>(p_nom_fine)} << 24;
+  const Gain recip{139810, 8 + fine_w};
+  const uint32_t corr = 20000 * 128;  // c_f moves by some 64 fine steps at 100 ppm
+  const unsigned frames = 40;
+  std::normal_distribution<double> noise(0.0, 3.0);
+  double worst = 0, worst_quiet = 0;
+  for (unsigned m : {16u, 9u, 221u}) {
+    for (int ppm : {-100, 30, 100}) {
+      const unsigned n = 3 + (m % 5);
+      const double master_frame = static_cast<double>(m) * p_nom_fine * (1 + ppm * 1e-6);
+      const double t0 = 54321.37;
+      const double c_true = static_cast<double>(corr_to_fine(corr, 0, fine_w));
+      for (int quiet = 0; quiet < 2; ++quiet) {
+        std::vector<double> ts(frames + 2);
+        for (unsigned j = 1; j <= frames + 1; ++j) {
+          ts[j] = std::floor(t0 + j * master_frame + c_true + (quiet ? 0.0 : noise(env.rng)));
+        }
+        ServoState st;
+        st.period = p_nom;
+        int64_t zq = 0;  // boundary of frame j, 24 fraction bits
+        for (unsigned j = 1; j <= frames; ++j) {
+          const ServoResult r =
+              phase_error(static_cast<uint32_t>(static_cast<int64_t>(ts[j])), corr, st.freq_est,
+                          static_cast<uint32_t>(zq >> 24), fine_w);
+
+          // The carrier's error against the fit of the frames before
+          if (j >= 4) {
+            std::vector<double> x = {1.0};
+            for (unsigned i = 3; i < j; ++i) x.push_back(i);
+            double mx = 0, my = 0;
+            for (double v : x) {
+              mx += v / static_cast<double>(x.size());
+              my += ts[static_cast<size_t>(v)] / static_cast<double>(x.size());
+            }
+            double sxy = 0, sxx = 0;
+            for (double v : x) {
+              sxy += (v - mx) * (ts[static_cast<size_t>(v)] - my);
+              sxx += (v - mx) * (v - mx);
+            }
+            const double predicted = my + sxy / sxx * (j - mx);
+            const double diff = std::fabs(r.e_full - (ts[j] - predicted));
+            worst = std::max(worst, diff);
+            if (quiet) worst_quiet = std::max(worst_quiet, diff);
+            if (std::getenv("VP_TRACE") && diff > 1.5) {
+              report.info("M %u, %d ppm, quiet %d, j %u: e_full %d, fit %.2f", m, ppm, quiet, j, r.e_full,
+                          ts[j] - predicted);
+            }
+          }
+
+          // Phase step, A, frequency step, acquire steps
+          const uint64_t word_old = st.period;
+          int64_t step = 0;
+          if (j == 1) {
+            zq += int64_t{r.e_full} << 24;
+          } else if (j >= 3) {
+            StepInputs in;
+            in.corr = corr;
+            in.e_full = r.e_full;
+            in.c_f = r.c_f;
+            in.frequency = j == 3;
+            in.j = j;
+            in.m = m;
+            in.n = n;
+            in.p_nom = p_nom;
+            in.i_max = 0x20000000;
+            in.recip = recip;
+            in.period_w = period_w;
+            in.fine_w = fine_w;
+            step = fit_step(st, in);
+          }
+          zq += static_cast<int64_t>(word_old) * n + static_cast<int64_t>(st.period) * (m - n) + (step << 24);
+        }
+      }
+    }
+  }
+  report.figure("fit_step_worst_diff", worst, "fine steps");
+  report.figure("fit_step_worst_diff_quiet", worst_quiet, "fine steps");
+  CHECK(worst <= 4, "the acquisition steps depart from the least-squares fit by %.2f fine steps", worst);
+}
+
 void selftest_loop(Env& env) {
   (void)env;
   const unsigned fine_w = 5;
@@ -195,6 +307,9 @@ void selftest_loop(Env& env) {
   CHECK(std::fabs(measured[step_frame - 1]) <= 2, "steady error %g before the step", measured[step_frame - 1]);
   CHECK(worst <= 3, "bit-exact servo differs from the loop model by %.2f fine steps", worst);
   report.figure("loop_model_worst_diff", worst, "fine steps");
+
+  // Acquisition steps against a least-squares fit in doubles
+  selftest_fit(env);
 
   // Arithmetic corner cases
   CHECK(corr_to_fine(0, 0, 5) == 0, "zero correction");

@@ -23,13 +23,14 @@ constexpr double kEdgeFraction = 0.36;   // into its cycle, so that the leading 
                                          // transition of the first 16 frames lie 55 ps or more from a clock edge
 constexpr unsigned kFrameM = 8;
 
-enum StepKind : int { kNone = 0, kPhase, kFrequency, kReStep };
+enum StepKind : int { kNone = 0, kPhase, kFrequency, kReStep, kAcquireStep };
 
 const char* kind_name(int kind) {
   switch (kind) {
     case kPhase: return "phase step";
     case kFrequency: return "frequency step";
     case kReStep: return "re-step";
+    case kAcquireStep: return "acquire step";
     default: return "no step";
   }
 }
@@ -116,6 +117,8 @@ std::map<unsigned, int> model_steps(const BlockModel& m) {
       out[seq] = kFrequency;
     } else if (std::sscanf(n.c_str(), "re-step at cycle %lld: e_full %d, seq %u", &c, &e, &seq) == 3) {
       out[seq] = kReStep;
+    } else if (std::sscanf(n.c_str(), "acquire step at cycle %lld: e_full %d, seq %u", &c, &e, &seq) == 3) {
+      out[seq] = kAcquireStep;
     }
   }
   return out;
@@ -154,7 +157,7 @@ void check_model_step(const BlockModel& m, size_t i, const char* step, int32_t e
         "module %zu: model PHASE_ERR %d after the %s, the timestamps give %d", i,
         static_cast<int32_t>(model_err), step, e_full);
   CHECK(static_cast<int32_t>(model_arr) == arrival,
-        "module %zu: model ARRIVAL %d after the %s, c_f + e_last gives %lld", i,
+        "module %zu: model ARRIVAL %d after the %s, ts - Zf less the step gives %lld", i,
         static_cast<int32_t>(model_arr), step, static_cast<long long>(arrival));
 }
 
@@ -162,22 +165,64 @@ void check_model_step(const BlockModel& m, size_t i, const char* step, int32_t e
 // Frame after the frequency step at the latency of module 4
 // =============================================================================
 
+// Least-squares weights of the newest frame at fit index j (section 5.3),
+// A_j = round(2^16·a_j) and B_j = round(2^17·b_j), from the formulas in doubles
+void fit_weights(unsigned j, int64_t& a_j, int64_t& b_j) {
+  std::vector<double> x = {1.0};
+  for (unsigned i = 3; i <= j; ++i) x.push_back(i);
+  const double n = static_cast<double>(x.size());
+  double mean = 0;
+  for (double v : x) mean += v / n;
+  double sxx = 0;
+  for (double v : x) sxx += (v - mean) * (v - mean);
+  const double a = 1.0 / n + (j - mean) * (j - mean) / sxx;
+  const double b = (j - mean) / sxx;
+  a_j = std::llround(a * 65536.0);
+  b_j = std::llround(b * 131072.0);
+}
+
+int64_t floor_div(int64_t num, int64_t den) { return num >= 0 ? num / den : -((-num + den - 1) / den); }
+
+int64_t sat18(int64_t v) { return std::min<int64_t>(std::max<int64_t>(v, -(1 << 17)), (1 << 17) - 1); }
+
+// Valleys from a boundary, included, whose cycle is at or before a report
+// cycle. Period k after the boundary runs words[k] (24 fraction bits), and a
+// valley within three cycles of the report leaves the count open.
+int64_t valleys_to(int64_t zf, const std::vector<int64_t>& words, int64_t report, unsigned fw, bool& near) {
+  int64_t zq = zf * (int64_t{1} << 24);
+  int64_t n = 0;
+  for (int64_t word : words) {
+    const int64_t cycle = (zq >> 24) >> fw;
+    if (std::llabs(cycle - report) <= 3) near = true;
+    if (cycle > report) break;
+    ++n;
+    zq += word;
+  }
+  return n;
+}
+
 // Every frame is reported after the next local boundary, so the boundary of
 // frame 3 passes while the window unit still decides frame 2, which takes the
-// frequency step. Its window must still run, with its moved time, so frame 3
-// is accepted and takes the re-step of section 5.3 of the specification:
-// PHASE_ERR reads its e_full from S = R + 11 and ARRIVAL the new A from S + 2
-// (sections 6.3 and 7.2). Frame 4 is then an ordinary acquire update, which
-// loads the capture registers at the end of D + 19 (section 13.4), and frame 7
-// completes the lock, read in STATUS from D + 23 (section 5.1). Two accesses
-// are at least two cycles apart, so two identical modules on masters of
-// their own run the case, one read in the last cycle of each old value and
-// the other in the first cycle of the new one.
+// frequency step (j = 3). Its window must still run, with its moved time, so
+// frame 3 is accepted and takes the acquire step of j = 4 (section 5.3 of the
+// specification). The test computes both steps from the timestamps with the
+// step arithmetic of section 6.1. PHASE_ERR reads frame 3's e_full from
+// S = R + XX_STEP, and ARRIVAL its ts - Zf from D + 1 and the new A from
+// S + 2 (sections 6.3 and 7.2). Frames 3 to 9 take acquire steps, which load
+// no capture registers, and frame 10 (j = 11 = 2·LOCK_COUNT + 3) completes
+// the lock: the capture registers load at the end of D + 19 (section 13.4),
+// and TRACK and LOCKED read from D + 23 (section 5.1). Two accesses are at
+// least two cycles apart, so two identical modules on masters of their own
+// run the case, one read in the last cycle of each old value and the other in
+// the first cycle of the new one.
+constexpr unsigned kKeptFrames = 12;
+constexpr unsigned kKeptLockFrame = 10;
+
 struct KeptCopy {
   Bench b;
   std::unique_ptr<AccessPlan> plan;
-  int64_t ts[8] = {};
-  int64_t r[8] = {};
+  int64_t ts[kKeptFrames] = {};
+  int64_t r[kKeptFrames] = {};
   std::vector<const TimedAccess*> reads;
   std::vector<uint32_t> want, mask;
   std::vector<int64_t> from;
@@ -196,6 +241,18 @@ struct KeptCopy {
   }
 };
 
+// Expected values of the two steps of one copy
+struct KeptSteps {
+  int32_t e2 = 0, e3 = 0;
+  int64_t cf2 = 0, cf3 = 0, cf4 = 0;
+  int64_t integ2 = 0, integ3 = 0;
+  int64_t n2 = 0, n3 = 0;
+  int64_t step2 = 0, step3 = 0;
+  int64_t a2 = 0, a3 = 0;     // A after each step
+  int64_t mid3 = 0;           // ts - Zf of frame 3
+  int64_t zf2 = 0, zf3 = 0;   // boundaries of frames 2 and 3, moved by the steps before them
+};
+
 void step_kept_window(Env& env) {
   std::vector<std::unique_ptr<KeptCopy>> copies;
   for (int i = 0; i < 2; ++i) {
@@ -211,6 +268,7 @@ void step_kept_window(Env& env) {
   const unsigned fw = copies[0]->b.dut->fine_w;
   const uint32_t corr = copies[0]->b.link->hop_correction();
   const int64_t p_nom = int64_t{480} << fw;
+  const int64_t p_word = p_nom << 24;
   const double frame_fs = kFrameM * copies[0]->b.period_fs();
   auto plans_done = [&]() {
     return env.run_until(
@@ -231,12 +289,17 @@ void step_kept_window(Env& env) {
     return true;
   };
 
+  // R(8) = 2^17 and L_M = 3, so g = 2·B_j and the product moves left by 3
+  const int64_t recip8 = int64_t{1} << 17;
+  int64_t a4 = 0, b4 = 0;
+  fit_weights(4, a4, b4);
+
   // Frames 0 to 2: phase step, A, frequency step. Frame 3 is on its way.
   if (!stamps(0, 3)) return;
-  int32_t e2[2] = {}, e3[2] = {};
-  int64_t cf2[2] = {}, cf3[2] = {};
+  KeptSteps k[2];
   for (size_t i = 0; i < copies.size(); ++i) {
     KeptCopy& c = *copies[i];
+    KeptSteps& x = k[i];
     const BlockModel& m = *c.b.dut->model;
     const std::map<unsigned, int> steps = model_steps(m);
     const WindowRecord* w1 = window_of(m, c.seq(1));
@@ -246,92 +309,143 @@ void step_kept_window(Env& env) {
           "frequency step on frame 2", i);
     if (!model_path) return;
 
-    // Old and new values from the timestamps. I is 0 until the frequency step,
-    // every period before it is P_NOM, and e_last is 0 after the phase step.
-    cf2[i] = c_f_of(corr, 0, fw);
-    cf3[i] = c_f_of(corr, m.freq_est(), fw);
-    e2[i] = static_cast<int32_t>(static_cast<uint32_t>(c.ts[2] - c.ts[0] - 2 * int64_t{kFrameM} * p_nom));
-    e3[i] = static_cast<int32_t>(
-        static_cast<uint32_t>((c.ts[3] - cf3[i]) - (c.ts[2] - cf2[i]) - int64_t{kFrameM} * p_nom));
-    check_model_step(m, i, "frequency step", e2[i], cf2[i]);
-    CHECK(e3[i] != e2[i] && cf3[i] != cf2[i],
-          "module %zu: the case needs a re-step whose e_full and A differ from the frequency step's", i);
+    // Frequency step. I is 0 until it, every period before it is P_NOM, and
+    // the phase step put boundary 0 at ts - c_f.
+    x.cf2 = c_f_of(corr, 0, fw);
+    x.e2 = static_cast<int32_t>(static_cast<uint32_t>(c.ts[2] - c.ts[0] - 2 * int64_t{kFrameM} * p_nom));
+    x.zf2 = c.ts[2] - x.cf2 - x.e2;
+    x.integ2 = recip8 * sat18(x.e2) * 8;
+    bool near = false;
+    x.n2 = valleys_to(x.zf2, std::vector<int64_t>(3 * kFrameM, p_word), c.r[2], fw, near);
+    CHECK(!near, "module %zu: a valley lies within three cycles of the report of frame 2", i);
+    x.cf3 = c_f_of(corr, m.freq_est(), fw);
+    const int64_t v2 = floor_div(x.n2 * sat18(floor_div(x.integ2, 1 << 16)), 1 << 8);
+    x.step2 = x.e2 + v2 - (x.cf3 - x.cf2);
+    x.a2 = c.ts[2] - x.zf2 - x.step2;
+    check_model_step(m, i, "frequency step", x.e2, x.a2);
+    CHECK(m.integ() == x.integ2, "module %zu: model INTEG %lld after the frequency step, e_full/(2M) gives %lld", i,
+          static_cast<long long>(m.integ()), static_cast<long long>(x.integ2));
+
+    // Acquire step of j = 4 on boundary 3, which passed before the frequency
+    // step and moved with it
+    x.zf3 = x.zf2 + int64_t{kFrameM} * p_nom + x.step2;
+    x.e3 = static_cast<int32_t>(static_cast<uint32_t>(c.ts[3] - x.cf3 - x.zf3));
+    x.mid3 = c.ts[3] - x.zf3;
+    x.integ3 = x.integ2 + 2 * b4 * sat18(x.e3) * 8;
+    std::vector<int64_t> words;
+    const int64_t d2 = c.r[2] + kDecideAfterReport;
+    int64_t zq = x.zf3 * (int64_t{1} << 24);
+    bool commit_near = false;
+    for (unsigned p = 0; p < 3 * kFrameM; ++p) {
+      const int64_t commit = ((zq >> 24) >> fw) - kRefLead;
+      if (std::llabs(commit - (d2 + kWordFitStep)) <= 3) commit_near = true;
+      words.push_back(commit > d2 + kWordFitStep ? p_word + x.integ2 : p_word);
+      zq += words.back();
+    }
+    CHECK(!commit_near, "module %zu: a commit point lies within three cycles of the word of frame 2", i);
+    x.n3 = valleys_to(x.zf3, words, c.r[3], fw, near);
+    CHECK(!near, "module %zu: a valley lies within three cycles of the report of frame 3", i);
+    CHECK(x.e3 != x.e2 && x.cf3 != x.cf2,
+          "module %zu: the case needs an acquire step whose e_full and c_f differ from the frequency step's", i);
   }
   report.figure("kept_report_frame3", static_cast<double>(copies[0]->r[3]), "cycle R");
   report.figure("kept_boundary_before_report",
                 static_cast<double>(copies[0]->r[2]) -
                     (static_cast<double>(copies[0]->ts[3] >> fw) - kLatencyCycles),
                 "cycles from the boundary of frame 3 to the report of frame 2, about");
-  report.figure("kept_e_full_frequency_step", e2[0], "fine steps");
-  report.figure("kept_e_full_re_step", e3[0], "fine steps");
+  report.figure("kept_e_full_frequency_step", k[0].e2, "fine steps");
+  report.figure("kept_step_frequency_step", static_cast<double>(k[0].step2), "fine steps");
+  report.figure("kept_e_full_acquire_step", k[0].e3, "fine steps");
+  report.figure("kept_valleys_n2_n3", static_cast<double>(k[0].n2 * 100 + k[0].n3), "n2·100 + n3");
 
-  // Around S = R + 11 of frame 3
+  // Around D and S = R + XX_STEP of frame 3
   for (size_t i = 0; i < copies.size(); ++i) {
     KeptCopy& c = *copies[i];
+    const KeptSteps& x = k[i];
     const int64_t r = c.r[3];
     if (i == 0) {
-      c.at(r, "R", kReStepAt - 1, reg::kPhaseErr, "PHASE_ERR", static_cast<uint32_t>(e2[i]));
-      c.at(r, "R", kReStepAt + 1, reg::kArrival, "ARRIVAL", static_cast<uint32_t>(cf2[i]));
-      c.at(r, "R", kReStepAt + 40, reg::kPhaseErr, "PHASE_ERR", static_cast<uint32_t>(e3[i]));
+      c.at(r, "R", kDecideAfterReport, reg::kArrival, "ARRIVAL", static_cast<uint32_t>(x.a2));
+      c.at(r, "R", kFitStepAt - 1, reg::kPhaseErr, "PHASE_ERR", static_cast<uint32_t>(x.e2));
+      c.at(r, "R", kFitStepAt + 1, reg::kArrival, "ARRIVAL", static_cast<uint32_t>(x.mid3));
+      c.at(r, "R", kFitStepAt + 40, reg::kPhaseErr, "PHASE_ERR", static_cast<uint32_t>(x.e3));
     } else {
-      c.at(r, "R", kReStepAt, reg::kPhaseErr, "PHASE_ERR", static_cast<uint32_t>(e3[i]));
-      c.at(r, "R", kReStepAt + 2, reg::kArrival, "ARRIVAL", static_cast<uint32_t>(cf3[i]));
-      c.at(r, "R", kReStepAt + 40, reg::kArrival, "ARRIVAL", static_cast<uint32_t>(cf3[i]));
+      c.at(r, "R", kDecideAfterReport + 1, reg::kArrival, "ARRIVAL", static_cast<uint32_t>(x.mid3));
+      c.at(r, "R", kFitStepAt, reg::kPhaseErr, "PHASE_ERR", static_cast<uint32_t>(x.e3));
+      c.at(r, "R", kFitStepAt + 2, reg::kArrival, "ARRIVAL", 0);
+      c.at(r, "R", kFitStepAt + 40, reg::kArrival, "ARRIVAL", 0);
     }
   }
   plans_done();
   for (size_t i = 0; i < copies.size(); ++i) {
     KeptCopy& c = *copies[i];
+    KeptSteps& x = k[i];
     const BlockModel& m = *c.b.dut->model;
     const WindowRecord* w3 = window_of(m, c.seq(3));
     const std::map<unsigned, int> steps = model_steps(m);
-    CHECK(w3 && w3->outcome == 0 && steps.count(c.seq(3)) && steps.at(c.seq(3)) == kReStep,
-          "module %zu: the model did not accept frame 3 in its window with a re-step", i);
-    check_model_step(m, i, "re-step", e3[i], cf3[i]);
+    CHECK(w3 && w3->outcome == 0 && steps.count(c.seq(3)) && steps.at(c.seq(3)) == kAcquireStep,
+          "module %zu: the model did not accept frame 3 in its window with an acquire step", i);
+
+    // y after the acquire step is the model's, which the registers check
+    x.cf4 = c_f_of(corr, m.freq_est(), fw);
+    const int64_t v3 = floor_div(x.n3 * sat18(floor_div(x.integ3 - x.integ2, 1 << 16)), 1 << 8);
+    const int64_t u3 = floor_div(a4 * sat18(x.e3) + (1 << 15), 1 << 16);
+    x.step3 = u3 + v3 - (x.cf4 - x.cf3);
+    x.a3 = c.ts[3] - x.zf3 - x.step3;
+    check_model_step(m, i, "acquire step", x.e3, x.a3);
+    CHECK(m.integ() == x.integ3, "module %zu: model INTEG %lld after the acquire step, b_4·e/M gives %lld", i,
+          static_cast<long long>(m.integ()), static_cast<long long>(x.integ3));
+    const uint32_t integ = env.read(*c.b.dut, reg::kInteg);
+    const uint32_t y = env.read(*c.b.dut, reg::kFreqEst);
+    CHECK(integ == static_cast<uint32_t>(x.integ3), "module %zu: INTEG reads %d after the acquire step, %lld expected",
+          i, static_cast<int32_t>(integ), static_cast<long long>(x.integ3));
+    CHECK(y == (static_cast<uint32_t>(m.freq_est()) & 0x3FFFFu),
+          "module %zu: FREQ_EST reads 0x%05x after the acquire step, the model's y is 0x%05x", i, y,
+          static_cast<uint32_t>(m.freq_est()) & 0x3FFFFu);
     env.write(*c.b.dut, reg::kEvent, 0x3FFFF);
   }
+  report.figure("kept_step_acquire_step", static_cast<double>(k[0].step3), "fine steps");
 
-  // Frame 4: an acquire update that loads the capture registers at the end of D + 19
-  if (!stamps(4, 4)) return;
+  // The new A of frame 3 was known only after its step, so copy 1 checks it here
+  {
+    KeptCopy& c = *copies[1];
+    for (size_t q = c.reads.size() - 2; q < c.reads.size(); ++q) c.want[q] = static_cast<uint32_t>(k[1].a3);
+  }
+
+  // Frames 4 to 9 take acquire steps and load no capture registers
+  if (!stamps(4, kKeptLockFrame)) return;
   const uint32_t cap_bit = 1u << kEvCap;
   for (size_t i = 0; i < copies.size(); ++i) {
     KeptCopy& c = *copies[i];
-    const int64_t d4 = c.r[4] + kDecideAfterReport;
-    if (i == 0) {
-      c.at(d4, "D", kWordAcquire + 1, reg::kEvent, "EVENT.CAP", 0, cap_bit);
-      c.at(d4, "D", kWordAcquire + 5, reg::kCapSeq, "CAP_SEQ", c.seq(4) | 0x100u);
-      c.at(d4, "D", kWordAcquire + 7, reg::kCapTs, "CAP_TS", static_cast<uint32_t>(c.ts[4]));
-    } else {
-      c.at(d4, "D", kWordAcquire + 2, reg::kEvent, "EVENT.CAP", cap_bit, cap_bit);
-    }
-  }
-  plans_done();
-  for (size_t i = 0; i < copies.size(); ++i) {
-    KeptCopy& c = *copies[i];
     const BlockModel& m = *c.b.dut->model;
-    const bool model_update = !m.updates().empty() && m.updates().front().seq == c.seq(4) &&
-                              !model_steps(m).count(c.seq(4));
-    CHECK(model_update, "module %zu: the model did not take frame 4 as its first loop update", i);
-    if (!model_update) continue;
-    const uint32_t cap_err = env.read(*c.b.dut, reg::kCapErr);
-    CHECK(cap_err == static_cast<uint32_t>(m.updates().front().e_full),
-          "module %zu: CAP_ERR reads %d after frame 4, the model's e_full is %d", i, static_cast<int32_t>(cap_err),
-          m.updates().front().e_full);
+    const std::map<unsigned, int> steps = model_steps(m);
+    for (unsigned j = 4; j < kKeptLockFrame; ++j) {
+      CHECK(steps.count(c.seq(j)) && steps.at(c.seq(j)) == kAcquireStep,
+            "module %zu: the model took a %s on frame %u, the acquire step of j = %u expected", i,
+            kind_name(steps.count(c.seq(j)) ? steps.at(c.seq(j)) : kNone), j, j + 1);
+    }
+    CHECK(m.updates().empty(), "module %zu: the model has %zu loop updates before frame %u", i, m.updates().size(),
+          kKeptLockFrame);
+    const uint32_t ev = env.read(*c.b.dut, reg::kEvent);
+    CHECK(!(ev & cap_bit), "module %zu: EVENT 0x%05x before frame %u, the acquire steps load no capture", i, ev,
+          kKeptLockFrame);
   }
 
-  // Frames 4 to 7 count toward LOCK_COUNT = 4, and frame 7 completes the lock
-  if (!stamps(5, 7)) return;
+  // Frame 10: the update that completes the lock loads the capture registers at the end of D + 19
   for (size_t i = 0; i < copies.size(); ++i) {
     KeptCopy& c = *copies[i];
-    const int64_t d7 = c.r[7] + kDecideAfterReport;
+    const int64_t d10 = c.r[kKeptLockFrame] + kDecideAfterReport;
     if (i == 0) {
-      c.at(d7, "D", kLockShown - 1, reg::kStatus, "STATUS.STATE and LOCKED", kAcquire, 0xF);
+      c.at(d10, "D", kWordAcquire + 1, reg::kEvent, "EVENT.CAP", 0, cap_bit);
+      c.at(d10, "D", kLockShown - 1, reg::kStatus, "STATUS.STATE and LOCKED", kAcquire, 0xF);
+      c.at(d10, "D", kLockShown + 1, reg::kCapSeq, "CAP_SEQ", c.seq(kKeptLockFrame) | 0x100u);
+      c.at(d10, "D", kLockShown + 3, reg::kCapTs, "CAP_TS", static_cast<uint32_t>(c.ts[kKeptLockFrame]));
     } else {
-      c.at(d7, "D", kLockShown, reg::kStatus, "STATUS.STATE and LOCKED", kTrack | 8u, 0xF);
+      c.at(d10, "D", kWordAcquire + 2, reg::kEvent, "EVENT.CAP", cap_bit, cap_bit);
+      c.at(d10, "D", kLockShown, reg::kStatus, "STATUS.STATE and LOCKED", kTrack | 8u, 0xF);
     }
   }
   plans_done();
-  for (unsigned j : {3u, 4u, 7u}) {
+  for (unsigned j : {3u, 4u, kKeptLockFrame}) {
     char name[48];
     std::snprintf(name, sizeof(name), "kept_report_k_frame%u", j);
     report.figure(name, static_cast<double>(copies[0]->r[j] - (copies[0]->ts[j] >> fw) - kSyncReport), "cycles");
@@ -342,13 +456,21 @@ void step_kept_window(Env& env) {
     KeptCopy& c = *copies[i];
     const BlockModel& m = *c.b.dut->model;
     Dut& d = *c.b.dut;
-    const int64_t r7 = c.r[7];
-    CHECK(m.locked() && m.lock_cycle() >= r7 - 1 && m.lock_cycle() <= r7 + 1,
-          "module %zu: the model locks at cycle %lld, frame 7 is reported in cycle %lld", i,
-          static_cast<long long>(m.lock_cycle()), static_cast<long long>(r7));
-    for (size_t k = 0; k < c.reads.size(); ++k) {
+    const int64_t r10 = c.r[kKeptLockFrame];
+    CHECK(m.locked() && m.lock_cycle() >= r10 - 1 && m.lock_cycle() <= r10 + 1,
+          "module %zu: the model locks at cycle %lld, frame %u is reported in cycle %lld", i,
+          static_cast<long long>(m.lock_cycle()), kKeptLockFrame, static_cast<long long>(r10));
+    const bool model_update = !m.updates().empty() && m.updates().front().seq == c.seq(kKeptLockFrame);
+    CHECK(model_update, "module %zu: the model did not take frame %u as its first loop update", i, kKeptLockFrame);
+    if (model_update) {
+      const uint32_t cap_err = env.read(d, reg::kCapErr);
+      CHECK(cap_err == static_cast<uint32_t>(m.updates().front().e_full),
+            "module %zu: CAP_ERR reads %d after frame %u, the model's e_full is %d", i, static_cast<int32_t>(cap_err),
+            kKeptLockFrame, m.updates().front().e_full);
+    }
+    for (size_t q = 0; q < c.reads.size(); ++q) {
       ++planned;
-      good += expect_read(d.name.c_str(), c.reads[k], c.names[k], c.from[k], c.from_names[k], c.want[k], c.mask[k]);
+      good += expect_read(d.name.c_str(), c.reads[q], c.names[q], c.from[q], c.from_names[q], c.want[q], c.mask[q]);
     }
 
     // No window without its frame, and no frame outside its window
@@ -356,9 +478,10 @@ void step_kept_window(Env& env) {
     const uint32_t miss = env.read(d, reg::kMissCnt);
     const uint32_t rej = env.read(d, reg::kWinRejCnt);
     const uint32_t jumps = env.read(d, reg::kSeqJumpCnt);
-    CHECK(miss == 0 && !(ev & (1u << kEvMiss)), "module %zu: MISS_CNT %u, EVENT 0x%05x after frame 7", i, miss, ev);
-    CHECK(rej == 0, "module %zu: WINREJ_CNT %u after frame 7", i, rej);
-    CHECK(jumps == 0, "module %zu: SEQJUMP_CNT %u after frame 7", i, jumps);
+    CHECK(miss == 0 && !(ev & (1u << kEvMiss)), "module %zu: MISS_CNT %u, EVENT 0x%05x after frame %u", i, miss, ev,
+          kKeptLockFrame);
+    CHECK(rej == 0, "module %zu: WINREJ_CNT %u after frame %u", i, rej, kKeptLockFrame);
+    CHECK(jumps == 0, "module %zu: SEQJUMP_CNT %u after frame %u", i, jumps, kKeptLockFrame);
     CHECK(m.ambiguities() == 0, "module %zu: the model met %u timing ambiguities", i, m.ambiguities());
     env.check_registers(d, "after lock");
   }
@@ -376,10 +499,11 @@ void step_kept_window(Env& env) {
 // while CORR_VALID stays clear (re-step on the threshold), gains the second
 // with CORR_VALID set (re-step on the change), and from frame 10 on the
 // frames arrive 2.5 coarse steps later, above twice the reset LOCK_THRESH of
-// one coarse step (re-step on the threshold). Frames 11 to
-// 14 then count toward LOCK_COUNT = 4. After every window outcome the
-// registers are compared with the model, and the frame after each step must
-// be accepted in the window of its own boundary.
+// one coarse step (re-step on the threshold). Every other frame from 3 on
+// takes an acquire step. Frames 11 to 13 then count toward LOCK_COUNT = 4,
+// and frame 14 (j = 15, past 2·LOCK_COUNT + 3) completes the lock. After
+// every window outcome the registers are compared with the model, and the
+// frame after each step must be accepted in the window of its own boundary.
 struct Scripted {
   int kind;
   const char* what;
@@ -409,10 +533,17 @@ void step_window_every(Env& env) {
   const std::map<unsigned, Scripted> script = {
       {0, {kPhase, "phase step"}},
       {2, {kFrequency, "frequency step"}},
-      {3, {kReStep, "re-step after the frequency step"}},
+      {3, {kAcquireStep, "acquire step after the frequency step"}},
+      {4, {kAcquireStep, "acquire step"}},
       {5, {kReStep, "re-step on the threshold, CORR_VALID clear"}},
+      {6, {kAcquireStep, "acquire step after a re-step on the threshold"}},
       {7, {kReStep, "re-step on the change of CORR_VALID"}},
-      {10, {kReStep, "re-step on the threshold"}}};
+      {8, {kAcquireStep, "acquire step"}},
+      {9, {kAcquireStep, "acquire step"}},
+      {10, {kReStep, "re-step on the threshold"}},
+      {11, {kAcquireStep, "acquire step"}},
+      {12, {kAcquireStep, "acquire step"}},
+      {13, {kAcquireStep, "acquire step"}}};
   const unsigned lock_frame = 14;
   const unsigned frames = 24;
 
@@ -487,7 +618,8 @@ void step_window_every(Env& env) {
   }
   CHECK(lock_window && lock_window->seq == seq(lock_frame), "the model locks on sequence %u, frame %u has %u",
         lock_window ? lock_window->seq : 0u, lock_frame, seq(lock_frame));
-  report.figure("every_steps_followed_by_a_window", kept, "of 6");
+  report.figure("every_steps_followed_by_a_window", kept, "steps");
+  CHECK(kept == script.size(), "%u of %zu steps are followed by an accepted window", kept, script.size());
   const int64_t lock_cycle = m.lock_cycle();
   const double lock_model =
       lock_cycle < 0 ? -1 : (static_cast<double>(d.edge_fs(d.origin() + lock_cycle)) - start_fs) / b.period_fs();
@@ -569,7 +701,7 @@ void step_window_chain(Env& env) {
 
   // Steps of every module and the window after each
   unsigned kept = 0, lost = 0;
-  unsigned kinds[4] = {0, 0, 0, 0};
+  unsigned kinds[5] = {0, 0, 0, 0, 0};
   for (unsigned i = 0; i < kMods; ++i) {
     const Dut& d = chain.dut(i);
     const BlockModel& m = *d.model;
@@ -609,12 +741,14 @@ void step_window_chain(Env& env) {
   report.figure("chain_step_m4_report_after_boundary", after, "cycles from the next boundary, mean");
   report.figure("chain_step_m4_frequency_steps", kinds[kFrequency], "");
   report.figure("chain_step_m4_re_steps", kinds[kReStep], "");
+  report.figure("chain_step_m4_acquire_steps", kinds[kAcquireStep], "");
   report.figure("chain_step_windows_after_steps", kept, "");
   report.figure("chain_step_register_checks", checker.checks, "");
   report.figure("chain_step_seq_samples", seq_checked, "");
   CHECK(after > 0, "module 4 gets its frames %.0f cycles before the next boundary, the test needs them after", -after);
-  CHECK(kinds[kFrequency] >= 1 && kinds[kReStep] >= 1, "module 4 took %u frequency steps and %u re-steps",
-        kinds[kFrequency], kinds[kReStep]);
+  CHECK(kinds[kFrequency] >= 1 && kinds[kReStep] >= 1 && kinds[kAcquireStep] >= 1,
+        "module 4 took %u frequency steps, %u re-steps and %u acquire steps", kinds[kFrequency], kinds[kReStep],
+        kinds[kAcquireStep]);
   CHECK(lost == 0, "%u windows lost after a step", lost);
   CHECK(checker.mismatches == 0, "%u register comparisons differ from the model", checker.mismatches);
   CHECK(seq_bad == 0 && seq_checked > 0, "%u of %u sequence samples differ from the master", seq_bad, seq_checked);
