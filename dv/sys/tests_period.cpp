@@ -157,8 +157,8 @@ void period_word_status(Env& env) {
   // One whole frame at the restored P_NOM before enabling (section 5.2)
   env.run_cycles(d, static_cast<int64_t>((s.m + 1) * s.period_cycles));
 
-  // Frequency step: the word written at the end of D + 18, D = R + 3. The
-  // model's report R_m lies within one cycle of R.
+  // Frequency step: the word written at the end of D + XX_STAGE, D = R + 3.
+  // The model's report R_m lies within one cycle of R.
   AccessPlan plan(d);
   std::vector<TimedAccess*> step_reads;
   int64_t r_m = -1;
@@ -190,7 +190,7 @@ void period_word_status(Env& env) {
   report.figure("period_step_word_int", static_cast<double>(staged >> 24), "fine steps");
   report.figure("period_step_word_frac", static_cast<double>(staged & kFracMask), "2^-24 fine steps");
   CHECK(staged != p_nom_word, "the frequency step leaves the period word at P_NOM, the test needs a frequency error");
-  const int64_t sure_from = r_m + 1 + kDecideAfterReport + kWordAcquire + 1;
+  const int64_t sure_from = r_m + 1 + kDecideAfterReport + kWordFitStep + 1;
   const unsigned step_bad = check_plan(step_reads, "frequency step", r_m, p_nom_word, staged, sure_from);
   report.figure("period_step_reads_bad", step_bad, "reads");
 
