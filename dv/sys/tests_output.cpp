@@ -557,11 +557,15 @@ void catchup_step(Env& env) {
   report.figure("catchup_periods_dropped", skipped, "periods");
   CHECK(skipped > 0, "no step left the next valley in the past");
 
-  // Every step of the run falls in a cycle with every gate forced off
+  // Every step of the run, of any kind, falls in a cycle with every gate forced off
   unsigned steps = 0, bad_steps = 0;
   for (const std::string& n : d.model->notes()) {
     long long c = 0;
-    if (std::sscanf(n.c_str(), "step at cycle %lld", &c) != 1 || c < first_step_check) continue;
+    const size_t at = n.find("step at cycle ");
+    if (at == std::string::npos || std::sscanf(n.c_str() + at, "step at cycle %lld", &c) != 1 ||
+        c < first_step_check) {
+      continue;
+    }
     ++steps;
     if (running_at(c) || running_at(c + kServoMax)) {
       ++bad_steps;
