@@ -150,6 +150,8 @@ void BlockModel::reset() {
   step_cv_ = false;
   freq_stepped_ = false;
   fit_j_ = 0;
+  carry_ = 0;
+  last_corr_ = 0;
   handover_ = kHandover;
   a_set_ = false;
   thresh_restep_ = false;
@@ -808,7 +810,7 @@ void BlockModel::take_time_step(int64_t cycle) {
   } else {
     shift_phase(st.window_k, st.value);
   }
-  if (state_ != kOff) arm_command(st.frame, cycle + kArmAfterStep);
+  if (state_ != kOff && !st.servo_turned) arm_command(st.frame, cycle + kArmAfterStep);
   step_records(cycle);
 
   // STATUS.SEQ reads the new numbering from S + 3, and a catch-up shows its
@@ -999,6 +1001,8 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   step_cv_ = f.corr_valid;
   freq_stepped_ = false;
   fit_j_ = 1;
+  carry_ = 0;
+  last_corr_ = f.corr & 0xFFFFFF;
   a_set_ = false;
   thresh_restep_ = false;
   freq_settled_ = false;
@@ -1061,17 +1065,40 @@ unsigned BlockModel::gain_norm(const Pending& p) {
   return valleys_to(p.report);
 }
 
+// Steps 1 to 4 of the window's frame, with the carry of the step before
+ServoResult BlockModel::window_error(const Pending& p) const {
+  ServoResult r = phase_error(p.ts, p.dec.frame.corr, servo_.freq_est, static_cast<uint32_t>(window_.zf),
+                              static_cast<unsigned>(fine_w_));
+  r.e_full = wrap32(int64_t{r.e_full} + carry_);
+  r.e = static_cast<int32_t>(saturate(r.e_full, 18));
+  return r;
+}
+
+// Periods d on the old word from the window's boundary: n, and one more when
+// the commit point of the first valley after the report, at its time before
+// the step, ends at or before the cycle D + XX_STAGE that writes the word
+int64_t BlockModel::old_word_periods(int64_t report) const {
+  int64_t d = valley_count(report);
+  for (int64_t k = std::max(base_, window_k_); k <= last_index(); ++k) {
+    const int64_t valley_cycle = cycle_of(valley(k).z_int());
+    if (valley_cycle <= report) continue;
+    if (valley_cycle - kRefLead <= report + kDecideAfterReport + kWordFitStep) ++d;
+    break;
+  }
+  return d;
+}
+
 // Step of a frame accepted in its window in ACQUIRE
-void BlockModel::window_step(Pending& p, int64_t cycle, int kind, int64_t arrival_old) {
+void BlockModel::window_step(Pending& p, int64_t cycle, int kind, bool servo_turned, int64_t arrival_old) {
   const Frame& f = p.dec.frame;
-  const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(window_.zf),
-                                    static_cast<unsigned>(fine_w_));
+  const ServoResult r = window_error(p);
   const bool fit = kind != kReStep;
   const int64_t step_at = p.report + (fit ? kFitStepAt : kReStepAt);
 
   // A re-step moves by e_full. A frequency or acquire step moves to the fitted
-  // line and stages I, P and y (section 6.1, steps 5s to 11s).
+  // line and stages I, P and y (section 6.1, steps 5s to 13s).
   int32_t value = r.e_full;
+  int32_t carry = 0;
   if (fit) {
     StepInputs in;
     in.corr = f.corr;
@@ -1087,22 +1114,24 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, int64_t arriva
     in.period_w = period_w_;
     in.fine_w = static_cast<unsigned>(fine_w_);
 
-    // The valley count n sets the drift term, and a valley inside the report span leaves it open
-    in.n = valley_count(p.report + report_early_);
+    // d depends on the report cycle, and a valley or commit point next to the report span leaves it open
+    in.d = old_word_periods(p.report + report_early_);
     ServoState early = servo_;
-    const int32_t value_early = fit_step(early, in);
-    in.n = valley_count(p.report + report_late_);
+    const StepResult result_early = fit_step(early, in);
+    in.d = old_word_periods(p.report + report_late_);
     ServoState late = servo_;
-    const int32_t value_late = fit_step(late, in);
-    in.n = valley_count(p.report);
-    value = fit_step(servo_, in);
-    if (value_early != value_late) {
+    const StepResult result_late = fit_step(late, in);
+    in.d = old_word_periods(p.report);
+    const StepResult result = fit_step(servo_, in);
+    if (result_early.step != result_late.step || result_early.carry != result_late.carry) {
       ++ambiguities_;
       char text[160];
       std::snprintf(text, sizeof(text), "report at cycle %lld next to a valley that sets the step %d or %d",
-                    static_cast<long long>(p.report), value_early, value_late);
+                    static_cast<long long>(p.report), result_early.step, result_late.step);
       notes_.push_back(text);
     }
+    value = result.step;
+    carry = result.carry;
     y_log_.push_back({p.report - 2, servo_.freq_est});
     stage_after_report(p.report, kWordFitStep, kWordFitStep, servo_.period);
   }
@@ -1111,6 +1140,7 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, int64_t arriva
   time_step_.pending = true;
   time_step_.at = step_at;
   time_step_.fit = fit;
+  time_step_.servo_turned = servo_turned;
   time_step_.value = value;
   time_step_.window_k = window_k_;
   time_step_.frame = f;
@@ -1119,7 +1149,6 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, int64_t arriva
   // acquire update that the servo turns into a step ts - Zf from D + 1. A read
   // is checked a cycle or two after its access, so two cycles either side of
   // the report span stay unchecked.
-  const bool servo_turned = kind == kAcquireStep || thresh_restep_ || (kind == kFrequencyStep && freq_stepped_);
   step_reads_ = StepReads{};
   step_reads_.phase_err = phase_err_;
   step_reads_.arrival = static_cast<int32_t>(arrival_old);
@@ -1136,18 +1165,23 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, int64_t arriva
   if (kind != kAcquireStep) lock_count_ = 0;
   misses_ = 0;
   phase_err_ = r.e_full;
-  take_count(f.n_active, step_at + kCountAfterStep);
+
+  // STATUS.N follows the update rule from R + 9 for a step that the servo
+  // turns, and S + 7 for a step that the window decides
+  if (!servo_turned) take_count(f.n_active, step_at + kCountAfterStep);
   if (kind == kFrequencyStep) {
     freq_stepped_ = true;
     freq_settled_ = true;
   }
   static const char* const names[] = {"re-step", "frequency step", "acquire step"};
   char text[200];
-  std::snprintf(text, sizeof(text), "%s at cycle %lld: e_full %d, seq %u, j %u, step %d, A %lld, Zf %lld, ts %u, corr %u",
-                names[kind], static_cast<long long>(cycle), r.e_full, f.seq, fit_j_, value,
+  std::snprintf(text, sizeof(text),
+                "%s at cycle %lld: e_full %d, seq %u, j %u, step %d, carry %d, A %lld, Zf %lld, ts %u, corr %u",
+                names[kind], static_cast<long long>(cycle), r.e_full, f.seq, fit_j_, value, carry,
                 static_cast<long long>(arrival_), static_cast<long long>(window_.zf), p.ts, f.corr);
   notes_.push_back(text);
   end_window(cycle, f.corr_valid ? 0 : 1);
+  carry_ = carry;
 
   // The first window kept across the step starts in S + 3 (section 6.3)
   window_start_ = step_at + 3;
@@ -1155,8 +1189,9 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, int64_t arriva
 
 void BlockModel::accept(Pending& p, int64_t cycle) {
   const Frame& f = p.dec.frame;
-  const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(window_.zf),
-                                    static_cast<unsigned>(fine_w_));
+  const ServoResult r = window_error(p);
+  const uint32_t corr_before = last_corr_;
+  last_corr_ = f.corr & 0xFFFFFF;
 
   const int64_t arrival_old = arrival_;
   arrival_ = wrap32(static_cast<int64_t>(p.ts) - window_.zf);
@@ -1200,10 +1235,25 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   arm_command(f, p.report + kArmAfterReport);
 
   // In ACQUIRE: A at j = 2, the frequency step at j = 3, then acquire steps,
-  // re-steps on a change of CORR_VALID or a large error, and the lock update
+  // re-steps on a change of CORR_VALID, of the correction or a large error,
+  // and the lock update
   const int32_t thresh = static_cast<int32_t>(regs_.at(reg::kLock) & 0xFFFF);
   if (state_ == kAcquire) {
-    fit_j_ = std::min(fit_j_ + 1, 255u);
+    fit_j_ = std::min(fit_j_ + 1, kFitTop);
+    const int64_t corr_step = int64_t{thresh} << (7 - fine_w_);
+    const bool corr_jump = std::llabs(int64_t{last_corr_} - int64_t{corr_before}) >= corr_step;
+    if (!freq_stepped_ && corr_jump) {
+      // Before the frequency step a correction jump waits for a new phase step, as a miss does
+      const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
+      stage_after_report(p.report, kWordHold, kWordHold, held_period(servo_.integ, p_nom, period_w_));
+      lock_count_ = 0;
+      misses_ = 0;
+      notes_.push_back("correction jump before the frequency step, waiting for a phase step");
+      end_window(cycle, f.corr_valid ? 0 : 1);
+      stepped_ = false;
+      next_window_k_ = -1;
+      return;
+    }
     if (!a_set_) {
       // The window at j = 2 only sets A; P holds at P_NOM + I
       a_set_ = true;
@@ -1215,28 +1265,35 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
       return;
     }
     if (!freq_stepped_) {
-      window_step(p, cycle, kFrequencyStep, arrival_old);
+      window_step(p, cycle, kFrequencyStep, false, arrival_old);
+      return;
+    }
+    if (f.corr_valid != step_cv_) {
+      thresh_restep_ = false;
+      window_step(p, cycle, kReStep, false, arrival_old);
+      return;
+    }
+    if (corr_jump) {
+      thresh_restep_ = false;
+      window_step(p, cycle, kReStep, true, arrival_old);
       return;
     }
     const bool over = std::llabs(int64_t{r.e_full}) >= 2 * int64_t{thresh};
-    if (f.corr_valid != step_cv_) {
-      thresh_restep_ = false;
-      window_step(p, cycle, kReStep, arrival_old);
-      return;
-    }
     if (over) {
-      // An error that returns right after a re-step on the threshold is a frequency error
+      // An error that returns right after a re-step on the threshold is a
+      // frequency error, and the fit starts again with j = 3 at its frame
       const bool frequency = thresh_restep_;
       thresh_restep_ = !thresh_restep_;
-      window_step(p, cycle, frequency ? kFrequencyStep : kReStep, arrival_old);
+      if (frequency) fit_j_ = kFitFirst - 1;
+      window_step(p, cycle, frequency ? kFrequencyStep : kReStep, true, arrival_old);
       return;
     }
     thresh_restep_ = false;
 
-    // Lock on a counting update at LOCK_COUNT - 1 or more with j at 2·LOCK_COUNT + 3 or more
+    // Lock on a counting update at LOCK_COUNT - 1 or more with j at FIT_MIN or more
     const unsigned need = (regs_.at(reg::kLock) >> 16) & 0xF;
     const bool counting = f.corr_valid && std::abs(r.e) < thresh;
-    if (counting && lock_count_ + 1 >= need && fit_j_ >= 2 * need + 3) {
+    if (counting && lock_count_ + 1 >= need && fit_j_ >= kFitMin) {
       const unsigned norm = gain_norm(p);
       servo_job(p.report - 2, p.report + kReportSlack, p, false, window_.zf, norm + 1, norm + 1);
       misses_ = 0;
@@ -1250,10 +1307,10 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
     }
     if (counting) {
       lock_count_ = std::min(lock_count_ + 1, 15u);
-    } else if (std::abs(r.e) >= thresh) {
+    } else if (f.corr_valid) {
       lock_count_ = 0;
     }
-    window_step(p, cycle, kAcquireStep, arrival_old);
+    window_step(p, cycle, kAcquireStep, true, arrival_old);
     return;
   }
 
@@ -1283,8 +1340,8 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
 void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf,
                            unsigned norm_p, unsigned norm_i) {
   const Frame& f = p.dec.frame;
-  const ServoResult r = phase_error(p.ts, f.corr, servo_.freq_est, static_cast<uint32_t>(zf),
-                                    static_cast<unsigned>(fine_w_));
+  (void)zf;
+  const ServoResult r = window_error(p);
   auto gain = [&](uint32_t addr, unsigned norm) {
     Gain g;
     g.mant = regs_.at(addr) & 0x3FFFF;
@@ -1358,7 +1415,7 @@ void BlockModel::outcome_miss(int64_t cycle, bool at_hold_end) {
       stage_after_report(cycle, kWordHold, kWordHold, held);
     }
     // A miss at j = 2 or 3 waits for a new phase step; a later one advances j
-    fit_j_ = std::min(fit_j_ + 1, 255u);
+    fit_j_ = std::min(fit_j_ + 1, kFitTop);
     lock_count_ = 0;
     ++misses_;
     if (stepped_ && !freq_stepped_) {
@@ -1384,6 +1441,7 @@ void BlockModel::end_window(int64_t cycle, int outcome) {
                 window_.seq, outcome);
   }
   for (Pending& p : pending_) p.seen_by_window = false;
+  carry_ = 0;
   window_.outcome = outcome;
   window_.outcome_cycle = cycle;
   window_.state_after = state_;
@@ -1419,6 +1477,7 @@ void BlockModel::enter_off(int64_t cycle) {
   window_active_ = false;
   next_window_k_ = -1;
   servo_ = {};
+  carry_ = 0;
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_.period = p_nom;
   y_log_.push_back({cycle, 0});

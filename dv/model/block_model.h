@@ -278,7 +278,9 @@ class BlockModel {
   void report(Pending& p, int64_t cycle);
   void take_step(Pending& p, int64_t cycle);
   enum WindowStepKind : int { kReStep = 0, kFrequencyStep = 1, kAcquireStep = 2 };
-  void window_step(Pending& p, int64_t cycle, int kind, int64_t arrival_old);
+  void window_step(Pending& p, int64_t cycle, int kind, bool servo_turned, int64_t arrival_old);
+  ServoResult window_error(const Pending& p) const;
+  int64_t old_word_periods(int64_t report) const;
   void shift_phase(int64_t window_k, int32_t e_full);
   int64_t valley_count(int64_t report) const;
   unsigned gain_norm(const Pending& p);
@@ -357,6 +359,8 @@ class BlockModel {
   bool step_cv_ = false;
   bool freq_stepped_ = false;  // the frame at j = 3 has taken the frequency step
   unsigned fit_j_ = 0;         // fit index of the last window in ACQUIRE, 1 for the phase step
+  int32_t carry_ = 0;          // added to the e_full of the next window's frame (section 6.1, step 13s)
+  uint32_t last_corr_ = 0;     // correction of the last frame taken in ACQUIRE
   unsigned handover_ = 0;      // updates since lock in TRACK and HOLDOVER, kHandover once it ends
   bool a_set_ = false;         // the window at j = 2 has set A
   bool thresh_restep_ = false;    // the last accepted frame took a re-step on the threshold
@@ -388,6 +392,7 @@ class BlockModel {
     int64_t at = 0;
     bool phase = false;
     bool fit = false;        // frequency step or acquire step, abandoned by OFF before S
+    bool servo_turned = false;  // an acquire update that the servo turns into a step
     int32_t value = 0;       // fine steps by which the reference carrier moves
     int64_t boundary_k = 0;  // phase step: the boundary it refers to, and its sequence
     unsigned seq = 0;

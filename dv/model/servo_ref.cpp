@@ -85,8 +85,8 @@ FitGains fit_gains(unsigned j) {
   const int64_t t = n * static_cast<int64_t>(j) - sum;
   auto nearest = [](int64_t num, int64_t den) { return (2 * num + den) / (2 * den); };
   FitGains g;
-  g.b = static_cast<uint32_t>(nearest(t << 17, spread));
-  g.a = static_cast<uint32_t>(nearest((spread + t * t) << 16, n * spread));
+  g.b = static_cast<uint32_t>(nearest(t << 19, spread));
+  g.a = static_cast<uint32_t>(nearest((spread + t * t) << 17, n * spread));
   return g;
 }
 
@@ -101,13 +101,13 @@ uint32_t frame_recip(unsigned m) {
   return static_cast<uint32_t>((2 * num + m) / (2 * int64_t{m}));
 }
 
-int32_t fit_step(ServoState& state, const StepInputs& in) {
+StepResult fit_step(ServoState& state, const StepInputs& in) {
   const int32_t e = static_cast<int32_t>(saturate(in.e_full, 18));
   const unsigned l_m = frame_log2(in.m);
-  const uint32_t b = in.frequency ? kFreqStepB : fit_gains(in.j).b;
+  const FitGains gains = fit_gains(in.j);
 
-  // Integrator through g = (B_j · R(M)) >> 16
-  const int64_t g = (int64_t{b} * frame_recip(in.m)) >> 16;
+  // Integrator
+  const int64_t g = in.frequency ? int64_t{frame_recip(in.m)} : (int64_t{gains.b} * frame_recip(in.m)) >> 18;
   const int64_t product = g * e;
   const int left = 24 - 18 - static_cast<int>(l_m);
   const int64_t term = saturate(left >= 0 ? product * (int64_t{1} << left) : floor_shift(product, -left), 48);
@@ -122,14 +122,18 @@ int32_t fit_step(ServoState& state, const StepInputs& in) {
   state.freq_est = static_cast<int32_t>(
       saturate(floor_shift(i_hi * int64_t{in.recip.mant & 0x3FFFFu}, in.recip.shift & 0x3Fu), 18));
 
-  // Drift of the old word before the new one applies, and the move of c_f with y
-  const int64_t delta = saturate(floor_shift(state.integ - integ_old, 16), 18);
-  const int64_t v = floor_shift(in.n * delta, 8);
+  // Drift of the old word over d periods, and the move of c_f with y
+  const int64_t w = saturate(floor_shift(state.integ - integ_old, 16), 18);
+  const int64_t v = floor_shift(in.d * w + (1 << 7), 8);
   const int64_t c_f_new = corr_to_fine(in.corr, state.freq_est, in.fine_w);
 
-  // Phase move
-  const int64_t u = in.frequency ? int64_t{in.e_full} : floor_shift(int64_t{fit_gains(in.j).a} * e + (1 << 15), 16);
-  return static_cast<int32_t>(static_cast<uint32_t>(u + v - (c_f_new - in.c_f)));
+  // Phase move, and the drift that boundary s + 1 has not seen
+  const int64_t u = in.frequency ? int64_t{in.e_full} : floor_shift(int64_t{gains.a} * e + (1 << 16), 17);
+  StepResult out;
+  out.step = static_cast<int32_t>(static_cast<uint32_t>(u + v - (c_f_new - in.c_f)));
+  const int64_t m = in.m;
+  out.carry = in.d > m ? static_cast<int32_t>(floor_shift((in.d - m) * w + (1 << 7), 8)) : 0;
+  return out;
 }
 
 }  // namespace vp

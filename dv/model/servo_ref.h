@@ -49,11 +49,12 @@ uint64_t held_period(int64_t integ, uint64_t p_nom, unsigned period_w);
 // Steps of the acquisition
 // =============================================================================
 
-constexpr unsigned kFitFirst = 3;   // fit index of the frequency step
+constexpr unsigned kFitFirst = 4;   // first fit index of the gain table, the first acquire step
 constexpr unsigned kFitLast = 48;   // the gains stop falling here
-constexpr uint32_t kFreqStepB = 1u << 16;
+constexpr unsigned kFitTop = 63;    // j saturates here
+constexpr unsigned kFitMin = 11;    // FIT_MIN, the least j of the lock
 
-// Least-squares weights of the newest frame, A_j = round(2^16·a_j), B_j = round(2^17·b_j)
+// Least-squares weights of the newest frame, A_j = round(2^17·a_j), B_j = round(2^19·b_j)
 struct FitGains {
   uint32_t a = 0;
   uint32_t b = 0;
@@ -68,10 +69,10 @@ struct StepInputs {
   uint32_t corr = 0;
   int32_t e_full = 0;
   int64_t c_f = 0;
-  bool frequency = false;  // u = e_full and B = 2^16
+  bool frequency = false;  // g = R(M) and u = e_full
   unsigned j = kFitFirst;
   unsigned m = 16;
-  int64_t n = 0;  // valley count of section 6.2
+  int64_t d = 0;  // periods on the old word from the frame's boundary
   uint64_t p_nom = 0;
   uint32_t i_max = 0;
   Gain recip;
@@ -79,7 +80,12 @@ struct StepInputs {
   unsigned fine_w = 5;
 };
 
-// Steps 5s to 11s: updates I, P and y, and returns the step in fine steps
-int32_t fit_step(ServoState& state, const StepInputs& in);
+struct StepResult {
+  int32_t step = 0;   // fine steps by which the carrier moves
+  int32_t carry = 0;  // added to the next window's e_full
+};
+
+// Steps 5s to 13s: updates I, P and y
+StepResult fit_step(ServoState& state, const StepInputs& in);
 
 }  // namespace vp
