@@ -147,9 +147,10 @@ void selftest_link(Env& env) {
 
 // The gain table against the formulas of section 5.3, then the phase step,
 // the frequency step and the acquire steps closed around an ideal time base
-// whose new word applies from valley n after the boundary. After the step of
-// fit index j the carrier must predict frame j + 1 where the least-squares
-// line through the timestamps of frames 1 and 3 to j does.
+// whose new word applies from period d after the boundary, d above M
+// included. After the step of fit index j the carrier must predict frame
+// j + 1 where the least-squares line through the timestamps of frames 1 and
+// 3 to j does.
 void selftest_fit(Env& env) {
   double table_worst = 0;
   for (unsigned j = kFitFirst; j <= kFitLast; ++j) {
@@ -161,10 +162,11 @@ void selftest_fit(Env& env) {
     const double a = 1.0 / static_cast<double>(x.size()) + (j - mean) * (j - mean) / sxx;
     const double b = (j - mean) / sxx;
     const FitGains g = fit_gains(j);
-    table_worst = std::max({table_worst, std::fabs(g.a - a * 65536.0), std::fabs(g.b - b * 131072.0)});
+    table_worst = std::max({table_worst, std::fabs(g.a - a * 131072.0), std::fabs(g.b - b * 524288.0)});
   }
-  CHECK(table_worst <= 0.5, "A_j or B_j lies %.3f from 2^16·a_j or 2^17·b_j", table_worst);
-  CHECK(fit_gains(3).a == 65536 && fit_gains(3).b == 65536, "a_3 = 1 and b_3 = 1/2 expected");
+  CHECK(table_worst <= 0.5, "A_j or B_j lies %.3f from 2^17·a_j or 2^19·b_j", table_worst);
+  CHECK(fit_gains(4).a == 93623 && fit_gains(4).b == 149797, "A_4 = %u and B_4 = %u, 93,623 and 149,797 expected",
+        fit_gains(4).a, fit_gains(4).b);
   CHECK(fit_gains(60).a == fit_gains(48).a && fit_gains(60).b == fit_gains(48).b, "j above 48 is taken as 48");
   CHECK(frame_recip(1) == (1u << 17) && frame_recip(256) == (1u << 17) && frame_recip(9) == 233017,
         "R(M) of 1, 256 or 9 is %u, %u, %u", frame_recip(1), frame_recip(256), frame_recip(9));
@@ -180,9 +182,11 @@ void selftest_fit(Env& env) {
   const unsigned frames = 40;
   std::normal_distribution<double> noise(0.0, 3.0);
   double worst = 0, worst_quiet = 0;
-  for (unsigned m : {16u, 9u, 221u}) {
+  const std::pair<unsigned, int64_t> cases[] = {{16, 4}, {16, 17}, {9, 7}, {9, 14}, {221, 4}, {2, 3}, {1, 2}};
+  for (const auto& c : cases) {
+    const unsigned m = c.first;
+    const int64_t d = c.second;
     for (int ppm : {-100, 30, 100}) {
-      const unsigned n = 3 + (m % 5);
       const double master_frame = static_cast<double>(m) * p_nom_fine * (1 + ppm * 1e-6);
       const double t0 = 54321.37;
       const double c_true = static_cast<double>(corr_to_fine(corr, 0, fine_w));
@@ -193,11 +197,22 @@ void selftest_fit(Env& env) {
         }
         ServoState st;
         st.period = p_nom;
+        std::vector<std::pair<int64_t, uint64_t>> schedule = {{0, p_nom}};  // first period of each word
+        auto word_at = [&](int64_t k) {
+          uint64_t word = p_nom;
+          for (const auto& e : schedule) {
+            if (e.first <= k) word = e.second;
+          }
+          return word;
+        };
         int64_t zq = 0;  // boundary of frame j, 24 fraction bits
+        int32_t carry = 0;
         for (unsigned j = 1; j <= frames; ++j) {
-          const ServoResult r =
-              phase_error(static_cast<uint32_t>(static_cast<int64_t>(ts[j])), corr, st.freq_est,
-                          static_cast<uint32_t>(zq >> 24), fine_w);
+          const int64_t s = static_cast<int64_t>(j) * m;
+          ServoResult r = phase_error(static_cast<uint32_t>(static_cast<int64_t>(ts[j])), corr, st.freq_est,
+                                      static_cast<uint32_t>(zq >> 24), fine_w);
+          r.e_full += carry;
+          carry = 0;
 
           // The carrier's error against the fit of the frames before
           if (j >= 4) {
@@ -218,13 +233,12 @@ void selftest_fit(Env& env) {
             worst = std::max(worst, diff);
             if (quiet) worst_quiet = std::max(worst_quiet, diff);
             if (std::getenv("VP_TRACE") && diff > 1.5) {
-              report.info("M %u, %d ppm, quiet %d, j %u: e_full %d, fit %.2f", m, ppm, quiet, j, r.e_full,
-                          ts[j] - predicted);
+              report.info("M %u, d %lld, %d ppm, quiet %d, j %u: e_full %d, fit %.2f", m,
+                          static_cast<long long>(d), ppm, quiet, j, r.e_full, ts[j] - predicted);
             }
           }
 
           // Phase step, A, frequency step, acquire steps
-          const uint64_t word_old = st.period;
           int64_t step = 0;
           if (j == 1) {
             zq += int64_t{r.e_full} << 24;
@@ -236,15 +250,19 @@ void selftest_fit(Env& env) {
             in.frequency = j == 3;
             in.j = j;
             in.m = m;
-            in.n = n;
+            in.d = d;
             in.p_nom = p_nom;
             in.i_max = 0x20000000;
             in.recip = recip;
             in.period_w = period_w;
             in.fine_w = fine_w;
-            step = fit_step(st, in);
+            const StepResult result = fit_step(st, in);
+            step = result.step;
+            carry = result.carry;
+            schedule.push_back({s + d, st.period});
           }
-          zq += static_cast<int64_t>(word_old) * n + static_cast<int64_t>(st.period) * (m - n) + (step << 24);
+          for (int64_t k = s; k < s + m; ++k) zq += static_cast<int64_t>(word_at(k));
+          zq += step << 24;
         }
       }
     }

@@ -166,7 +166,7 @@ void check_model_step(const BlockModel& m, size_t i, const char* step, int32_t e
 // =============================================================================
 
 // Least-squares weights of the newest frame at fit index j (section 5.3),
-// A_j = round(2^16·a_j) and B_j = round(2^17·b_j), from the formulas in doubles
+// A_j = round(2^17·a_j) and B_j = round(2^19·b_j), from the formulas in doubles
 void fit_weights(unsigned j, int64_t& a_j, int64_t& b_j) {
   std::vector<double> x = {1.0};
   for (unsigned i = 3; i <= j; ++i) x.push_back(i);
@@ -177,39 +177,49 @@ void fit_weights(unsigned j, int64_t& a_j, int64_t& b_j) {
   for (double v : x) sxx += (v - mean) * (v - mean);
   const double a = 1.0 / n + (j - mean) * (j - mean) / sxx;
   const double b = (j - mean) / sxx;
-  a_j = std::llround(a * 65536.0);
-  b_j = std::llround(b * 131072.0);
+  a_j = std::llround(a * 131072.0);
+  b_j = std::llround(b * 524288.0);
 }
 
 int64_t floor_div(int64_t num, int64_t den) { return num >= 0 ? num / den : -((-num + den - 1) / den); }
 
 int64_t sat18(int64_t v) { return std::min<int64_t>(std::max<int64_t>(v, -(1 << 17)), (1 << 17) - 1); }
 
-// Valleys from a boundary, included, whose cycle is at or before a report
-// cycle. Period k after the boundary runs words[k] (24 fraction bits), and a
-// valley within three cycles of the report leaves the count open.
-int64_t valleys_to(int64_t zf, const std::vector<int64_t>& words, int64_t report, unsigned fw, bool& near) {
+// Periods d on the old word after a boundary (section 6.1): the valleys from
+// the boundary, included, whose cycle is at or before the report cycle R, and
+// one more when the commit point of the next valley ends at or before D +
+// XX_STAGE. Period k after the boundary runs words[k] (24 fraction bits). A
+// valley or that commit point within three cycles of its limit leaves d open.
+int64_t old_periods(int64_t zf, const std::vector<int64_t>& words, int64_t report, unsigned fw, bool& near) {
   int64_t zq = zf * (int64_t{1} << 24);
   int64_t n = 0;
   for (int64_t word : words) {
     const int64_t cycle = (zq >> 24) >> fw;
     if (std::llabs(cycle - report) <= 3) near = true;
-    if (cycle > report) break;
+    if (cycle > report) {
+      const int64_t written = report + kDecideAfterReport + kWordFitStep;
+      if (std::llabs(cycle - kRefLead - written) <= 3) near = true;
+      return cycle - kRefLead <= written ? n + 1 : n;
+    }
     ++n;
     zq += word;
   }
   return n;
 }
 
+// Carry of a step with d periods on the old word and change w (section 6.1, step 13s)
+int64_t carry_of(int64_t d, int64_t w) { return d > kFrameM ? floor_div((d - kFrameM) * w + (1 << 7), 1 << 8) : 0; }
+
 // Every frame is reported after the next local boundary, so the boundary of
 // frame 3 passes while the window unit still decides frame 2, which takes the
 // frequency step (j = 3). Its window must still run, with its moved time, so
 // frame 3 is accepted and takes the acquire step of j = 4 (section 5.3 of the
 // specification). The test computes both steps from the timestamps with the
-// step arithmetic of section 6.1. PHASE_ERR reads frame 3's e_full from
+// step arithmetic of section 6.1. Frame 2 is reported more than M periods
+// after its boundary, so its step leaves a carry in frame 3's e_full. PHASE_ERR reads frame 3's e_full from
 // S = R + XX_STEP, and ARRIVAL its ts - Zf from D + 1 and the new A from
 // S + 2 (sections 6.3 and 7.2). Frames 3 to 9 take acquire steps, which load
-// no capture registers, and frame 10 (j = 11 = 2·LOCK_COUNT + 3) completes
+// no capture registers, and frame 10 (j = 11 = FIT_MIN) completes
 // the lock: the capture registers load at the end of D + 19 (section 13.4),
 // and TRACK and LOCKED read from D + 23 (section 5.1). Two accesses are at
 // least two cycles apart, so two identical modules on masters of their own
@@ -246,7 +256,8 @@ struct KeptSteps {
   int32_t e2 = 0, e3 = 0;
   int64_t cf2 = 0, cf3 = 0, cf4 = 0;
   int64_t integ2 = 0, integ3 = 0;
-  int64_t n2 = 0, n3 = 0;
+  int64_t d2 = 0, d3 = 0;
+  int64_t carry2 = 0;
   int64_t step2 = 0, step3 = 0;
   int64_t a2 = 0, a3 = 0;     // A after each step
   int64_t mid3 = 0;           // ts - Zf of frame 3
@@ -289,7 +300,8 @@ void step_kept_window(Env& env) {
     return true;
   };
 
-  // R(8) = 2^17 and L_M = 3, so g = 2·B_j and the product moves left by 3
+  // R(8) = 2^17 and L_M = 3, so g = R(8) for the frequency step, g = B_j / 2
+  // for an acquire step, and the product moves left by 3
   const int64_t recip8 = int64_t{1} << 17;
   int64_t a4 = 0, b4 = 0;
   fit_weights(4, a4, b4);
@@ -316,10 +328,12 @@ void step_kept_window(Env& env) {
     x.zf2 = c.ts[2] - x.cf2 - x.e2;
     x.integ2 = recip8 * sat18(x.e2) * 8;
     bool near = false;
-    x.n2 = valleys_to(x.zf2, std::vector<int64_t>(3 * kFrameM, p_word), c.r[2], fw, near);
-    CHECK(!near, "module %zu: a valley lies within three cycles of the report of frame 2", i);
+    x.d2 = old_periods(x.zf2, std::vector<int64_t>(3 * kFrameM, p_word), c.r[2], fw, near);
+    CHECK(!near, "module %zu: a valley or commit point lies within three cycles of its limit at frame 2", i);
     x.cf3 = c_f_of(corr, m.freq_est(), fw);
-    const int64_t v2 = floor_div(x.n2 * sat18(floor_div(x.integ2, 1 << 16)), 1 << 8);
+    const int64_t w2 = sat18(floor_div(x.integ2, 1 << 16));
+    const int64_t v2 = floor_div(x.d2 * w2 + (1 << 7), 1 << 8);
+    x.carry2 = carry_of(x.d2, w2);
     x.step2 = x.e2 + v2 - (x.cf3 - x.cf2);
     x.a2 = c.ts[2] - x.zf2 - x.step2;
     check_model_step(m, i, "frequency step", x.e2, x.a2);
@@ -329,9 +343,9 @@ void step_kept_window(Env& env) {
     // Acquire step of j = 4 on boundary 3, which passed before the frequency
     // step and moved with it
     x.zf3 = x.zf2 + int64_t{kFrameM} * p_nom + x.step2;
-    x.e3 = static_cast<int32_t>(static_cast<uint32_t>(c.ts[3] - x.cf3 - x.zf3));
+    x.e3 = static_cast<int32_t>(static_cast<uint32_t>(c.ts[3] - x.cf3 - x.zf3 + x.carry2));
     x.mid3 = c.ts[3] - x.zf3;
-    x.integ3 = x.integ2 + 2 * b4 * sat18(x.e3) * 8;
+    x.integ3 = x.integ2 + ((b4 * recip8) >> 18) * sat18(x.e3) * 8;
     std::vector<int64_t> words;
     const int64_t d2 = c.r[2] + kDecideAfterReport;
     int64_t zq = x.zf3 * (int64_t{1} << 24);
@@ -343,8 +357,8 @@ void step_kept_window(Env& env) {
       zq += words.back();
     }
     CHECK(!commit_near, "module %zu: a commit point lies within three cycles of the word of frame 2", i);
-    x.n3 = valleys_to(x.zf3, words, c.r[3], fw, near);
-    CHECK(!near, "module %zu: a valley lies within three cycles of the report of frame 3", i);
+    x.d3 = old_periods(x.zf3, words, c.r[3], fw, near);
+    CHECK(!near, "module %zu: a valley or commit point lies within three cycles of its limit at frame 3", i);
     CHECK(x.e3 != x.e2 && x.cf3 != x.cf2,
           "module %zu: the case needs an acquire step whose e_full and c_f differ from the frequency step's", i);
   }
@@ -356,7 +370,9 @@ void step_kept_window(Env& env) {
   report.figure("kept_e_full_frequency_step", k[0].e2, "fine steps");
   report.figure("kept_step_frequency_step", static_cast<double>(k[0].step2), "fine steps");
   report.figure("kept_e_full_acquire_step", k[0].e3, "fine steps");
-  report.figure("kept_valleys_n2_n3", static_cast<double>(k[0].n2 * 100 + k[0].n3), "n2·100 + n3");
+  report.figure("kept_old_periods_d2", static_cast<double>(k[0].d2), "periods");
+  report.figure("kept_old_periods_d3", static_cast<double>(k[0].d3), "periods");
+  report.figure("kept_carry_frame3", static_cast<double>(k[0].carry2), "fine steps");
 
   // Around D and S = R + XX_STEP of frame 3
   for (size_t i = 0; i < copies.size(); ++i) {
@@ -387,8 +403,8 @@ void step_kept_window(Env& env) {
 
     // y after the acquire step is the model's, which the registers check
     x.cf4 = c_f_of(corr, m.freq_est(), fw);
-    const int64_t v3 = floor_div(x.n3 * sat18(floor_div(x.integ3 - x.integ2, 1 << 16)), 1 << 8);
-    const int64_t u3 = floor_div(a4 * sat18(x.e3) + (1 << 15), 1 << 16);
+    const int64_t v3 = floor_div(x.d3 * sat18(floor_div(x.integ3 - x.integ2, 1 << 16)) + (1 << 7), 1 << 8);
+    const int64_t u3 = floor_div(a4 * sat18(x.e3) + (1 << 16), 1 << 17);
     x.step3 = u3 + v3 - (x.cf4 - x.cf3);
     x.a3 = c.ts[3] - x.zf3 - x.step3;
     check_model_step(m, i, "acquire step", x.e3, x.a3);
@@ -496,14 +512,15 @@ void step_kept_window(Env& env) {
 // Frames are reported after the next local boundary throughout. The link
 // scripts one step of every kind while the module acquires (section 5.3):
 // the correction lacks two hop delays with CORR_VALID clear, gains the first
-// while CORR_VALID stays clear (re-step on the threshold), gains the second
-// with CORR_VALID set (re-step on the change), and from frame 10 on the
-// frames arrive 2.5 coarse steps later, above twice the reset LOCK_THRESH of
-// one coarse step (re-step on the threshold). Every other frame from 3 on
-// takes an acquire step. Frames 11 to 13 then count toward LOCK_COUNT = 4,
-// and frame 14 (j = 15, past 2·LOCK_COUNT + 3) completes the lock. After
-// every window outcome the registers are compared with the model, and the
-// frame after each step must be accepted in the window of its own boundary.
+// while CORR_VALID stays clear (re-step on the correction change), gains the
+// second with CORR_VALID set (re-step on the change of CORR_VALID), and from
+// frame 10 on the frames arrive 2.5 coarse steps later, above twice the reset
+// LOCK_THRESH of one coarse step (re-step on the threshold). Every other
+// frame from 3 on takes an acquire step. Frames 11 to 13 then count toward
+// LOCK_COUNT = 4, and frame 14 (j = 15, past FIT_MIN) completes the lock.
+// After every window outcome the registers are compared with the model, and
+// the frame after each step must be accepted in the window of its own
+// boundary.
 struct Scripted {
   int kind;
   const char* what;
@@ -535,8 +552,8 @@ void step_window_every(Env& env) {
       {2, {kFrequency, "frequency step"}},
       {3, {kAcquireStep, "acquire step after the frequency step"}},
       {4, {kAcquireStep, "acquire step"}},
-      {5, {kReStep, "re-step on the threshold, CORR_VALID clear"}},
-      {6, {kAcquireStep, "acquire step after a re-step on the threshold"}},
+      {5, {kReStep, "re-step on the correction change, CORR_VALID clear"}},
+      {6, {kAcquireStep, "acquire step after a re-step on the correction change"}},
       {7, {kReStep, "re-step on the change of CORR_VALID"}},
       {8, {kAcquireStep, "acquire step"}},
       {9, {kAcquireStep, "acquire step"}},
