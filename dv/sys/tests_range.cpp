@@ -47,10 +47,9 @@ void range(Env& env, const RangeCase& rc) {
   program_period(env, d, rc.period_cycles);
   report.figure("range_loop_delay_d", loop_delay(s.delay_ns / 2.0833, rc.period_cycles), "periods");
 
-  // Lock from cold within 200 periods. Lock is taken at fit index
-  // 2·LOCK_COUNT + 3, the eleventh frame from the phase step, so at M = 221 it
-  // cannot come before about 2,210 periods, and 2·LOCK_COUNT + 3 frames are
-  // allowed there.
+  // Lock from cold within 200 periods. Lock is taken at fit index FIT_MIN =
+  // 11, the eleventh frame from the phase step, so at M = 221 it cannot come
+  // before about 2,210 periods, and FIT_MIN frames are allowed there.
   b.enable();
   const double limit = std::max(200.0, 11.0 * rc.m);
   const double lock = b.wait_lock(2 * limit);
