@@ -39,6 +39,9 @@ int main(int argc, char** argv) {
         std::printf("FIGURE %-28s %14.4f %% (%u clock gates, %.0f gated flops)\n", ("gated_share_" + d->name).c_str(),
                     100 * share, d->gated_cells, d->gated_total);
       }
+      if (std::getenv("VP_NOTES")) {
+        for (const auto& n : d->model->notes()) std::printf("  %s note: %s\n", d->name.c_str(), n.c_str());
+      }
       if (d->model->ambiguities()) {
         vp::report.fail("%s: the model met %u timing ambiguities (the test must keep commits clear of them)",
                         d->name.c_str(), d->model->ambiguities());

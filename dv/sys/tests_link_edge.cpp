@@ -595,6 +595,7 @@ void link_dn_reject(Env& env) {
     prev = x.dn_rx_en;
   });
   b.enable();
+  const int64_t enable_fs = env.now_fs();
   auto fs_of = [&](int64_t c) { return d.edge_fs(d.origin() + c); };
 
   // Next request on the down line, as launch cycle and tag
@@ -750,8 +751,14 @@ void link_dn_reject(Env& env) {
   CHECK(!(ev & kRxErrors) && c1.crc == c0.crc && c1.code == c0.code && c1.tdcmiss == c0.tdcmiss,
         "responses rejected downstream counted: events 0x%05x, CRC_CNT +%u, CODE_CNT +%u, TDCMISS_CNT +%u", ev,
         c1.crc - c0.crc, c1.code - c0.code, c1.tdcmiss - c0.tdcmiss);
+  // Locked within 200 periods of the enable, which the fit of section 5.3 can
+  // leave after the third run
+  const double since = static_cast<double>(env.now_fs() - enable_fs) / b.period_fs();
+  report.figure("dn_reject_runs_end", since, "periods from the enable");
+  if (since < 200) b.wait_lock(200 - since);
   const uint32_t st = b.status();
-  CHECK((st & 7) == kTrack && (st & 8), "state %u at the end", st & 7);
+  CHECK((st & 7) == kTrack && (st & 8), "state %u at the end, %.1f periods from the enable", st & 7,
+        static_cast<double>(env.now_fs() - enable_fs) / b.period_fs());
   d.per_cycle.clear();
 }
 
