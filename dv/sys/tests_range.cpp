@@ -116,8 +116,9 @@ void range_m221_draws(Env& env) {
   // One local frame at the new period word before the enable
   program_period(env, d, s.period_cycles);
   env.run_cycles(d, static_cast<int64_t>((s.m + 2) * s.period_cycles));
+  // Lock within FIT_MIN = 11 frames of the enable (section 5.3)
   b.enable();
-  const double limit = 8.0 * s.m;
+  const double limit = 11.0 * s.m;
   const double lock = b.wait_lock(2 * limit);
   report.figure("draw_lock_periods", lock, "periods");
   CHECK(lock > 0 && lock < limit, "lock after %.1f periods (limit %.0f)", lock, limit);
