@@ -1295,7 +1295,7 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
     const bool counting = f.corr_valid && std::abs(r.e) < thresh;
     if (counting && lock_count_ + 1 >= need && fit_j_ >= kFitMin) {
       const unsigned norm = gain_norm(p);
-      servo_job(p.report - 2, p.report + kReportSlack, p, false, window_.zf, norm + 1, norm + 1);
+      servo_job(p.report - 2, p.report + kReportSlack, p, false, norm + 1, norm + 1);
       misses_ = 0;
       state_ = kTrack;
       locked_ = true;
@@ -1323,10 +1323,10 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
     if (handover_ < kHandover) {
       const unsigned c_p = 1 + handover_ / 16;
       const unsigned c_i = 1 + bit_length(handover_ / 4);
-      servo_job(lo, hi, p, false, window_.zf, norm + c_p, norm + c_i);
+      servo_job(lo, hi, p, false, norm + c_p, norm + c_i);
       ++handover_;
     } else {
-      servo_job(lo, hi, p, true, window_.zf, norm, norm);
+      servo_job(lo, hi, p, true, norm, norm);
     }
     state_ = kTrack;
     misses_ = 0;
@@ -1337,10 +1337,9 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   no_update(cycle);
 }
 
-void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf,
-                           unsigned norm_p, unsigned norm_i) {
+void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, unsigned norm_p,
+                           unsigned norm_i) {
   const Frame& f = p.dec.frame;
-  (void)zf;
   const ServoResult r = window_error(p);
   auto gain = [&](uint32_t addr, unsigned norm) {
     Gain g;

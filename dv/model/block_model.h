@@ -293,8 +293,7 @@ class BlockModel {
   void enter_off(int64_t cycle);
   void raise(unsigned ev, int64_t cycle);
   void count(unsigned idx);
-  void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, int64_t zf, unsigned norm_p,
-                 unsigned norm_i);
+  void servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p, bool track, unsigned norm_p, unsigned norm_i);
 
   // Planner and phases
   void arm_command(const Frame& f, int64_t from);
