@@ -214,7 +214,8 @@ int64_t carry_of(int64_t d, int64_t w) { return d > kFrameM ? floor_div((d - kFr
 // frame 3 passes while the window unit still decides frame 2, which takes the
 // frequency step (j = 3). Its window must still run, with its moved time, so
 // frame 3 is accepted and takes the acquire step of j = 4 (section 5.3 of the
-// specification). The test computes both steps from the timestamps with the
+// specification). Frame 3 comes 6 fine steps late, so that the step has an
+// error to fit. The test computes both steps from the timestamps with the
 // step arithmetic of section 6.1. Frame 2 is reported more than M periods
 // after its boundary, so its step leaves a carry in frame 3's e_full. PHASE_ERR reads frame 3's e_full from
 // S = R + XX_STEP, and ARRIVAL its ts - Zf from D + 1 and the new A from
@@ -226,6 +227,7 @@ int64_t carry_of(int64_t d, int64_t w) { return d > kFrameM ? floor_div((d - kFr
 // run the case, one read in the last cycle of each old value and the other in
 // the first cycle of the new one.
 constexpr unsigned kKeptFrames = 12;
+constexpr double kFrame3Late = 6;  // fine steps
 constexpr unsigned kKeptLockFrame = 10;
 
 struct KeptCopy {
@@ -271,6 +273,14 @@ void step_kept_window(Env& env) {
     copies.back()->b.create();
   }
   for (auto& c : copies) c->b.start();
+
+  // Frame 3 comes a few fine steps late, so that its acquire step has an error to fit
+  for (auto& c : copies) {
+    const double late_fs = kFrame3Late * c->b.dut->fine_fs();
+    c->b.hook([late_fs](unsigned j, FramePlan& p) {
+      if (j == 3) p.offset_fs = late_fs;
+    });
+  }
   for (auto& c : copies) {
     if (!place_first_frame(c->b)) return;
     c->plan = std::make_unique<AccessPlan>(*c->b.dut);
@@ -359,8 +369,9 @@ void step_kept_window(Env& env) {
     CHECK(!commit_near, "module %zu: a commit point lies within three cycles of the word of frame 2", i);
     x.d3 = old_periods(x.zf3, words, c.r[3], fw, near);
     CHECK(!near, "module %zu: a valley or commit point lies within three cycles of its limit at frame 3", i);
-    CHECK(x.e3 != x.e2 && x.cf3 != x.cf2,
-          "module %zu: the case needs an acquire step whose e_full and c_f differ from the frequency step's", i);
+    CHECK(x.e3 != x.e2 && x.cf3 != x.cf2 && x.e3 != 0,
+          "module %zu: the case needs an acquire step whose e_full, not 0, and c_f differ from the frequency step's",
+          i);
   }
   report.figure("kept_report_frame3", static_cast<double>(copies[0]->r[3]), "cycle R");
   report.figure("kept_boundary_before_report",
