@@ -346,7 +346,7 @@ does and where it goes.
        acquire steps and re-steps (section 5.3)
      - forced off
      - LOCK_COUNT consecutive updates with CORR_VALID and
-       \|e\| < LOCK_THRESH, the last at fit index FIT_MIN = 11 or later:
+       \|e\| < LOCK_THRESH, the last at fit index FIT_MIN = 10 or later:
        TRACK, locked. HOLDOVER_LIMIT consecutive misses: LOS
    * - TRACK
      - windowed
@@ -504,9 +504,8 @@ frame accepted in the window with j = 2 only sets A, and the servo holds
 P = P_NOM + I. The frame accepted with j = 3 takes the frequency step
 (section 6.3). Its phase error e_full is the drift D of two frames, so the
 step adds D/(2M) to I and moves the phase by D. If either window misses
-instead, or its frame's correction differs from that of the frame before by
-LOCK_THRESH or more (below), the block waits for a step again, and the next
-CRC-valid SYNC frame takes a new phase step with j = 1. FREQ_SETTLED is set by
+instead, the block waits for a step again, and the next CRC-valid SYNC frame
+takes a new phase step with j = 1. FREQ_SETTLED is set by
 this frequency step, and calibration of the hop below starts with it (section
 12.3). FREQ_SETTLED reads set from cycle S + 2 of its step cycle S (section
 7.2), and the first calibration run starts in that cycle.
@@ -537,29 +536,31 @@ and the frame after the step is corrected for a drift that its boundary has
 not yet seen, so none of these shows up as phase error (section 6.1).
 
 The frame takes a re-step instead, when its CORR_VALID differs from that of
-the frame that took the last step, when its correction differs from that of
-the accepted frame before it by LOCK_THRESH or more (LOCK_THRESH·2^(7 −
-FINE_W) correction units), or when \|e_full\| ≥ 2·LOCK_THRESH. A re-step
-moves the carrier by e_full and leaves I unchanged, so the fit keeps its
-frequency and starts its phase again. The correction rule takes out the
-change of the correction when the hop above an upstream module completes its
-calibration while CORR_VALID stays clear, however short the hop. A frame that
-meets the threshold on e_full right after a re-step on that threshold takes a
-frequency step instead, because an error that returns in the next frame is a
-frequency error. Its D is its e_full, the drift of one frame, so it removes
-half of that frequency error, and the fit starts again with j = 3 at that
-frame. Acquire steps, re-steps on either threshold and the frequency step
+the frame that took the last step, or when \|e_full\| ≥ 2·LOCK_THRESH. A
+re-step moves the carrier by e_full and leaves I unchanged, so the fit keeps
+its frequency and starts its phase again. A frame that meets the threshold
+right after a re-step on the threshold takes a frequency step instead,
+because an error that returns in the next frame is a frequency error and not
+a jump of the correction. Its D is its e_full, the drift of one frame, so it
+removes half of that frequency error, and the fit starts again with j = 3 at
+that frame. Acquire steps, re-steps on the threshold and the frequency step
 that follows one are acquire updates that the servo turns into steps; the
-other steps are decided with the window. A change of the correction below
-LOCK_THRESH, such as the one that an upstream frequency step makes in the
-residence it converts, is taken into the fit.
+other steps are decided with the window. The threshold rule takes out a
+correction that changes by a hop delay while CORR_VALID stays clear, which
+happens when the hop above an upstream module completes its calibration
+before the hops below it. A change of the correction below the threshold is
+taken into the fit as phase and slope. Such a change comes from an upstream
+frequency step, which changes the residence it converts by a few fine steps,
+and from a hop shorter than 2·LOCK_THRESH. The correction field itself cannot
+show it, because it moves by up to a coarse cycle per hop from frame to
+frame as it compensates the launch of each forwarded frame at a clock edge.
 
 Only acquire steps of frames with CORR_VALID set count toward LOCK_COUNT, and
 a phase step, a re-step, a frequency step, a miss and an acquire step with
 \|e\| ≥ LOCK_THRESH restart the count. An acquire step of a frame with
 CORR_VALID clear neither counts nor restarts it. The count never exceeds 15.
 Lock is taken on the frame of a counting update that finds the count at
-LOCK_COUNT − 1 or more and j at FIT_MIN = 11 or more. That frame is not a
+LOCK_COUNT − 1 or more and j at FIT_MIN = 10 or more. That frame is not a
 step. It is the update that completes the lock, with the gains of hand-over
 update 0, KP_ACQ and KI_ACQ each divided by 2 (section 6.1). A LOCK_COUNT
 written below the count therefore locks at the next counting update once j has
@@ -586,12 +587,12 @@ The fit over FIT_MIN frames sets the error that is left at lock. At the end
 of a four-hop chain, where the timestamp noise is about 400 ps RMS, a fit of
 two frames would leave y within about 35 ppm RMS at 2 MHz and M = 16, and a
 loop with fixed gains removes only part of that before a lock count of a few
-frames is met, so the carrier drifts after lock. At j = 11 the fitted line
-lies within about 0.57 times the timestamp noise of the master and its slope
-within about 0.1 of that noise per frame (RMS). The noise of the acquire
+frames is met, so the carrier drifts after lock. At j = 10 the fitted line
+lies within about 0.6 times the timestamp noise of the master and its slope
+within about 0.12 of that noise per frame (RMS). The noise of the acquire
 steps' e_full is the line's prediction error, 1.2 to 1.9 times the timestamp
 noise from j = 12 down to j = 4, which LOCK_THRESH must allow for (section
-16). At M = 16 the fit reaches FIT_MIN 160 periods after the phase step.
+16). At M = 16 the fit reaches FIT_MIN 144 periods after the phase step.
 The update that completes a lock halves its gains, so it copies half of its timestamp noise
 into the phase. The hand-over then goes on for 32 frames. Its integral gain
 halves each time h doubles from 4, and its proportional gain falls more
@@ -708,7 +709,7 @@ d is the number of periods on the old word from the frame's boundary s to the
 valley from which the new word applies. It is n of section 6.2, plus one when
 the reference commit point of the first valley after cycle R, at its time
 before the step, is at or before the edge at which the word is written (the
-end of cycle D + XX_STAGE), so that this valley still takes the old word. The
+end of cycle D + 17), so that this valley still takes the old word. The
 step moves every boundary after s by u + v − (c_f' − c_f). Boundary s + 1 ran
 only M periods on the old word, so when d > M it has moved d − M periods of
 the new drift too far. The carry corrects that: it is added to the e_full of
@@ -742,7 +743,7 @@ completes a lock is an update in ACQUIRE.
    Job                                Word written at the end of
    =================================  ============================
    Update in ACQUIRE                  cycle D + 18
-   Frequency step, acquire step       cycle D + XX_STAGE
+   Frequency step, acquire step       cycle D + 17
    Update in TRACK or HOLDOVER        cycle D + 17
    Hold, P = P_NOM + I                cycle D + 4
    Phase step, re-step                never, the word is unchanged
@@ -911,7 +912,7 @@ ends, and keeps at least 8 cycles between two records.
 A phase step, a re-step, a frequency step and an acquire step (section 6.3)
 also send records
 without a commit point. The time base takes the step in cycle S, which is
-R + 9 for a phase step, R + 11 for a re-step and R + XX_STEP for a frequency
+R + 9 for a phase step, R + 11 for a re-step and R + 26 for a frequency
 step and an acquire step, where R is the cycle in which the frame is
 reported. In cycle S + 4 it sends
 the record of the period in progress with its moved times. When the commit
@@ -1807,11 +1808,12 @@ resource is listed below.
    while a phase is forced off            fault, LOS, OFF or a cleared GATE_EN leaves
                                           the staged duties unchanged
    clearing CTRL.EN during a servo        the update is abandoned and the state goes
-   update                                 to OFF. A frequency step is abandoned when
-                                          the state reads OFF before its step cycle
-                                          S. When OFF begins in S, S + 1 or S + 2,
-                                          the carrier still moves by the step, and
-                                          no calibration run starts
+   update                                 to OFF. A frequency step or an acquire
+                                          step is abandoned when the state reads OFF
+                                          before its step cycle S. When OFF begins
+                                          in S, S + 1 or S + 2, the carrier still
+                                          moves by the step, and no calibration run
+                                          starts
    write of a gain, I_MAX, P_NOM or       the update in progress may use the old or
    RECIP during a servo update            the new value of each field; the next
                                           update uses the new values
