@@ -57,7 +57,6 @@ module vp_servo
   localparam int unsigned SLOPE_GAIN_W = 18;
   localparam int unsigned DRIFT_W = DIFF_W - 16;
   localparam int unsigned DW_W = 30;
-  localparam int unsigned CARRY_W = 24;
   localparam int unsigned FRAME_LEN_W = 9;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned THRESH_W = 16;
@@ -71,6 +70,7 @@ module vp_servo
   localparam int unsigned PHASE_SHIFT = 17;
   localparam int unsigned DRIFT_SHIFT = 16;
   localparam int unsigned VALLEY_SHIFT = 8;
+  localparam int unsigned CARRY_W = DW_W - VALLEY_SHIFT;
   localparam logic [DW_W-1:0] VALLEY_HALF = DW_W'(1 << (VALLEY_SHIFT - 1));
 
   // Step-down of the lock-completing update, KP / 2 and KI / 2
@@ -209,11 +209,10 @@ module vp_servo
       .mant_o   (fstep_mant)
   );
 
-  // A_j and B_j of the acquire step
+  // Fit gains and the step inputs of the request
   fit_t                       fit_q;
   valley_t                    valleys_q;
   logic                       early_q;
-  logic                       jump_q;
   logic                       old_word_q;
   logic    [PHASE_GAIN_W-1:0] phase_gain;
   logic    [SLOPE_GAIN_W-1:0] slope_gain;
@@ -300,6 +299,7 @@ module vp_servo
   // I' - I of a step, 33 bits. Its top 17 bits are w, which needs no
   // saturation.
   logic signed [DRIFT_W-1:0] drift_q;
+  logic                      phase_round_q;
 
   assign integ_diff = DIFF_W'(integ_new_q) - DIFF_W'(integ_q);
 
@@ -435,8 +435,8 @@ module vp_servo
   logic signed [   DW_W-1:0] mul_low;
   logic signed [   DW_W-1:0] drift_sum;
   logic signed [   DW_W-1:0] drift_sum_q;
-  logic signed [CARRY_W-1:0] frame_carry_q;
-  logic signed [CARRY_W-1:0] frame_carry_d;
+  logic signed [CARRY_W-1:0] carry_less_q;
+  logic signed [CARRY_W-1:0] carry_less_d;
   logic                      carry_due;
   logic        [ VALLEY_W:0] periods_old;
 
@@ -444,10 +444,13 @@ module vp_servo
   assign slope_sum = (MUL_A_W + 1)'(mul_p[MUL_P_W-2:RECIP_BASE]) + (MUL_A_W + 1)'(slope_gain);
   assign drift_sum = mul_low + (old_word_q ? DW_W'(drift_q) : '0) + VALLEY_HALF;
 
-  // The carry, ((d - M) w + 2^7) >>> 8, is d w + 2^7 less M w
+  // The carry, ((d - M) w + 2^7) >>> 8, is d w + 2^7 less M w. It is held as
+  // carry - 1, whose complement is -carry, so the next job adds it with the
+  // e_full subtractor and without an adder of its own.
   assign periods_old = {1'b0, valleys_q} + (VALLEY_W + 1)'(old_word_q);
   assign carry_due = periods_old > (VALLEY_W + 1)'(frame_len);
-  assign frame_carry_d = carry_due ? CARRY_W'((drift_sum_q - mul_low) >>> VALLEY_SHIFT) : '0;
+  assign carry_less_d = carry_due ?
+      CARRY_W'((drift_sum_q - mul_low - DW_W'(1 << VALLEY_SHIFT)) >>> VALLEY_SHIFT) : '1;
 
   // ===========================================================================
   // Correction to local fine steps
@@ -574,11 +577,10 @@ module vp_servo
   assign err_low = {1'b0, err_mag[THRESH_W:0]} + (THRESH_W + 2)'(err_q[TIME_W-1]);
   assign err_big = (err_mag[TIME_W-1:THRESH_W+1] != '0) || (err_low >= step_thresh);
 
-  // An acquire update with a correction jump is a re-step. One over the
-  // threshold is a re-step too, or a frequency step when the accepted frame
-  // before it was a re-step on the threshold. Below it, the update that
-  // completes the lock takes the first hand-over pair, and every other one
-  // becomes an acquire step.
+  // An acquire update over the threshold is a re-step, or a frequency step when
+  // the accepted frame before it was a re-step on the threshold too. Below
+  // it, the update that completes the lock takes the first hand-over pair,
+  // and every other one becomes an acquire step.
   logic acq_check;
   logic to_restep;
   logic to_fstep;
@@ -587,13 +589,13 @@ module vp_servo
   logic to_acq_step;
 
   assign acq_check = (state_q == SV_CHECK) && (kind_q == SJ_ACQ) && !fstep_q;
-  assign to_restep = acq_check && (jump_q || (err_big && !big_prev_q));
-  assign to_fstep = acq_check && !jump_q && err_big && big_prev_q;
+  assign to_restep = acq_check && err_big && !big_prev_q;
+  assign to_fstep = acq_check && err_big && big_prev_q;
 
   assign err_lock = (err_mag[TIME_W-1:THRESH_W+1] == '0) &&
       (err_low < (THRESH_W + 2)'(cfg_i.lock_thresh));
-  assign lock_pair = acq_check && !jump_q && lock_last_q && err_lock;
-  assign to_acq_step = acq_check && !jump_q && !err_big && !(lock_last_q && err_lock);
+  assign lock_pair = acq_check && lock_last_q && err_lock;
+  assign to_acq_step = acq_check && !err_big && !(lock_last_q && err_lock);
 
   // ===========================================================================
   // Sequencer
@@ -647,7 +649,8 @@ module vp_servo
   logic err_load_d;
   logic err_load_q;
 
-  assign err_load_d = (accept && req_i.kind != SJ_HOLD) || (state_q == SV_CORR_ADD);
+  assign err_load_d = (accept && req_i.kind != SJ_HOLD) || (state_q == SV_CORR_WAIT) ||
+      (state_q == SV_CORR_ADD);
 
   assign slice_en_d = state_d inside {SV_I_LOW, SV_I_HIGH, SV_P_LOW, SV_P_HIGH, SV_KP_LOW,
                                       SV_KP_HIGH};
@@ -658,8 +661,9 @@ module vp_servo
   // ===========================================================================
 
   // The request is registered as it comes. One subtractor without an operand
-  // select forms ts - Zf and then e_full, because sub_q holds Zf first, c_f
-  // from SV_CORR_ADD on, and c_f' of a step from SV_CF_ADD on.
+  // select forms ts - Zf, adds the carry and then forms e_full, because sub_q
+  // holds Zf first, -carry from SV_CORR_PROD, c_f from SV_CORR_ADD on, and
+  // c_f' of a step from SV_CF_ADD on.
   time_t sub_q;
   time_t err_diff;
 
@@ -667,7 +671,7 @@ module vp_servo
 
   always_ff @(posedge clk_gated) begin
     if (accept) begin
-      err_q <= req_i.ts + time_t'(frame_carry_q);
+      err_q <= req_i.ts;
       sub_q <= req_i.ref_time;
       corr_q <= req_i.corr;
       adj_q <= req_i.gain_adj;
@@ -678,7 +682,6 @@ module vp_servo
       fit_q <= req_i.fit;
       valleys_q <= req_i.valleys;
       early_q <= req_i.early;
-      jump_q <= req_i.restep && (req_i.kind == SJ_ACQ);
     end else if (err_load_q) begin
       err_q <= err_diff;
     end
@@ -688,8 +691,16 @@ module vp_servo
       ki_adj_q <= LOCK_KI_ADJ;
     end
 
+    if (state_q == SV_CORR_WAIT) begin
+      sub_q <= ~TIME_W'(carry_less_q);
+    end
     if (state_q == SV_CORR_ADD || state_q == SV_CF_ADD) begin
       sub_q <= TIME_W'(cf_d);
+    end
+
+    // u of an acquire step is rounded as it is added to c_f
+    if (state_q == SV_I_LOW) begin
+      phase_round_q <= acq_step_q & mul_p[PHASE_SHIFT-1];
     end
 
     // g of an acquire step, (B_j (R(M) - 2^17) + B_j 2^17) >> 18
@@ -731,6 +742,7 @@ module vp_servo
   stime_t e_full_q;
   stime_t step_val_q;
   stime_t step_first;
+  stime_t step_cf;
   stime_t step_valley;
   logic   fstepped_q;
   logic   acq_stepped_q;
@@ -738,13 +750,10 @@ module vp_servo
   logic   step_q;
   logic   stepped_q;
 
-  // The step is summed in step_val_q as u + c_f, then + v, then - c_f'. The
-  // sum is read only with step_o and done_o, after its last term.
-  logic   phase_round;
-
-  assign phase_round = acq_step_q & mul_p[PHASE_SHIFT-1];
-  assign step_first = (acq_step_q ? stime_t'(mul_p >>> PHASE_SHIFT) : err_q) + stime_t'(sub_q) +
-      stime_t'(phase_round);
+  // The step is summed in step_val_q as u, then + c_f, then + v, then - c_f'.
+  // The sum is read only with step_o and done_o, after its last term.
+  assign step_first = acq_step_q ? stime_t'(mul_p >>> PHASE_SHIFT) : err_q;
+  assign step_cf = step_val_q + stime_t'(sub_q) + stime_t'(phase_round_q);
   assign step_valley = step_val_q +
       {{(TIME_W - DW_W + VALLEY_SHIFT) {drift_sum_q[DW_W-1]}}, drift_sum_q[DW_W-1:VALLEY_SHIFT]};
 
@@ -762,7 +771,7 @@ module vp_servo
       done_q <= 1'b0;
       step_q <= 1'b0;
       e_full_q <= '0;
-      frame_carry_q <= '0;
+      carry_less_q <= '1;
       step_val_q <= '0;
       restep_q <= 1'b0;
       fstepped_q <= 1'b0;
@@ -785,7 +794,7 @@ module vp_servo
         thr_step_q <= 1'b0;
       end else if (to_restep) begin
         restep_q   <= 1'b1;
-        thr_step_q <= !jump_q;
+        thr_step_q <= 1'b1;
       end else if (to_fstep) begin
         fstep_q <= 1'b1;
       end else if (to_acq_step) begin
@@ -799,15 +808,18 @@ module vp_servo
       if (state_q == SV_I_LOW && slope_step) begin
         step_val_q <= step_first;
       end
+      if (state_q == SV_I_HIGH && slope_step) begin
+        step_val_q <= step_cf;
+      end
       if (state_q == SV_CF_PROD) begin
         step_val_q <= step_valley;
       end
 
       // Carry of a step to the next job, which clears it
-      if (accept || off_i) begin
-        frame_carry_q <= '0;
+      if (off_i || (accept && req_i.kind == SJ_HOLD) || state_q == SV_CORR_WAIT) begin
+        carry_less_q <= '1;
       end else if (state_q == SV_CF_PROD) begin
-        frame_carry_q <= frame_carry_d;
+        carry_less_q <= carry_less_d;
       end
 
       if (off_i) begin
