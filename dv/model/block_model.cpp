@@ -151,7 +151,6 @@ void BlockModel::reset() {
   freq_stepped_ = false;
   fit_j_ = 0;
   carry_ = 0;
-  last_corr_ = 0;
   handover_ = kHandover;
   a_set_ = false;
   thresh_restep_ = false;
@@ -1002,7 +1001,6 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   freq_stepped_ = false;
   fit_j_ = 1;
   carry_ = 0;
-  last_corr_ = f.corr & 0xFFFFFF;
   a_set_ = false;
   thresh_restep_ = false;
   freq_settled_ = false;
@@ -1174,11 +1172,14 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, bool servo_tur
     freq_settled_ = true;
   }
   static const char* const names[] = {"re-step", "frequency step", "acquire step"};
-  char text[200];
+  const char* why = kind != kReStep ? "" : servo_turned ? ", on the threshold" : ", on CORR_VALID";
+  char text[320];
   std::snprintf(text, sizeof(text),
-                "%s at cycle %lld: e_full %d, seq %u, j %u, step %d, carry %d, A %lld, Zf %lld, ts %u, corr %u",
+                "%s at cycle %lld: e_full %d, seq %u, j %u, step %d, carry %d, A %lld, Zf %lld, ts %u, corr %u, "
+                "corr_valid %d, I %lld, y %d, count %u%s",
                 names[kind], static_cast<long long>(cycle), r.e_full, f.seq, fit_j_, value, carry,
-                static_cast<long long>(arrival_), static_cast<long long>(window_.zf), p.ts, f.corr);
+                static_cast<long long>(arrival_), static_cast<long long>(window_.zf), p.ts, f.corr,
+                f.corr_valid ? 1 : 0, static_cast<long long>(servo_.integ), servo_.freq_est, lock_count_, why);
   notes_.push_back(text);
   end_window(cycle, f.corr_valid ? 0 : 1);
   carry_ = carry;
@@ -1190,8 +1191,6 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, bool servo_tur
 void BlockModel::accept(Pending& p, int64_t cycle) {
   const Frame& f = p.dec.frame;
   const ServoResult r = window_error(p);
-  const uint32_t corr_before = last_corr_;
-  last_corr_ = f.corr & 0xFFFFFF;
 
   const int64_t arrival_old = arrival_;
   arrival_ = wrap32(static_cast<int64_t>(p.ts) - window_.zf);
@@ -1235,25 +1234,10 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   arm_command(f, p.report + kArmAfterReport);
 
   // In ACQUIRE: A at j = 2, the frequency step at j = 3, then acquire steps,
-  // re-steps on a change of CORR_VALID, of the correction or a large error,
-  // and the lock update
+  // re-steps on a change of CORR_VALID or a large error, and the lock update
   const int32_t thresh = static_cast<int32_t>(regs_.at(reg::kLock) & 0xFFFF);
   if (state_ == kAcquire) {
     fit_j_ = std::min(fit_j_ + 1, kFitTop);
-    const int64_t corr_step = int64_t{thresh} << (7 - fine_w_);
-    const bool corr_jump = std::llabs(int64_t{last_corr_} - int64_t{corr_before}) >= corr_step;
-    if (!freq_stepped_ && corr_jump) {
-      // Before the frequency step a correction jump waits for a new phase step, as a miss does
-      const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
-      stage_after_report(p.report, kWordHold, kWordHold, held_period(servo_.integ, p_nom, period_w_));
-      lock_count_ = 0;
-      misses_ = 0;
-      notes_.push_back("correction jump before the frequency step, waiting for a phase step");
-      end_window(cycle, f.corr_valid ? 0 : 1);
-      stepped_ = false;
-      next_window_k_ = -1;
-      return;
-    }
     if (!a_set_) {
       // The window at j = 2 only sets A; P holds at P_NOM + I
       a_set_ = true;
@@ -1261,6 +1245,11 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
       stage_after_report(p.report, kWordHold, kWordHold, held_period(servo_.integ, p_nom, period_w_));
       lock_count_ = 0;
       misses_ = 0;
+      char text[200];
+      std::snprintf(text, sizeof(text), "hold at cycle %lld: j %u sets A, e_full %d, seq %u, ts %u, corr %u, "
+                    "corr_valid %d", static_cast<long long>(cycle), fit_j_, r.e_full, f.seq, p.ts, f.corr,
+                    f.corr_valid ? 1 : 0);
+      notes_.push_back(text);
       end_window(cycle, f.corr_valid ? 0 : 1);
       return;
     }
@@ -1271,11 +1260,6 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
     if (f.corr_valid != step_cv_) {
       thresh_restep_ = false;
       window_step(p, cycle, kReStep, false, arrival_old);
-      return;
-    }
-    if (corr_jump) {
-      thresh_restep_ = false;
-      window_step(p, cycle, kReStep, true, arrival_old);
       return;
     }
     const bool over = std::llabs(int64_t{r.e_full}) >= 2 * int64_t{thresh};
@@ -1353,6 +1337,13 @@ void BlockModel::servo_job(int64_t cycle_lo, int64_t cycle_hi, const Pending& p,
   const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
   servo_update(servo_, r.e, kp, ki, p_nom, regs_.at(reg::kIMax), recip, period_w_);
   y_log_.push_back({cycle_lo, servo_.freq_est});
+  char text[240];
+  std::snprintf(text, sizeof(text),
+                "update at cycle %lld: %s, h %u, j %u, e_full %d, seq %u, ts %u, corr %u, corr_valid %d, I %lld, "
+                "y %d", static_cast<long long>(cycle_lo), state_ == kAcquire ? "lock" : track ? "track" : "hand-over",
+                state_ == kAcquire ? 0u : handover_, fit_j_, r.e_full, f.seq, p.ts, f.corr, f.corr_valid ? 1 : 0,
+                static_cast<long long>(servo_.integ), servo_.freq_est);
+  notes_.push_back(text);
 
   const int64_t word = state_ == kAcquire ? kWordAcquire : kWordTrack;
   stage_after_report(p.report, word, word, servo_.period);
@@ -1415,6 +1406,9 @@ void BlockModel::outcome_miss(int64_t cycle, bool at_hold_end) {
     }
     // A miss at j = 2 or 3 waits for a new phase step; a later one advances j
     fit_j_ = std::min(fit_j_ + 1, kFitTop);
+    char text[96];
+    std::snprintf(text, sizeof(text), "miss in ACQUIRE at cycle %lld: j %u", static_cast<long long>(cycle), fit_j_);
+    notes_.push_back(text);
     lock_count_ = 0;
     ++misses_;
     if (stepped_ && !freq_stepped_) {

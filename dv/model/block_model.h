@@ -359,7 +359,6 @@ class BlockModel {
   bool freq_stepped_ = false;  // the frame at j = 3 has taken the frequency step
   unsigned fit_j_ = 0;         // fit index of the last window in ACQUIRE, 1 for the phase step
   int32_t carry_ = 0;          // added to the e_full of the next window's frame (section 6.1, step 13s)
-  uint32_t last_corr_ = 0;     // correction of the last frame taken in ACQUIRE
   unsigned handover_ = 0;      // updates since lock in TRACK and HOLDOVER, kHandover once it ends
   bool a_set_ = false;         // the window at j = 2 has set A
   bool thresh_restep_ = false;    // the last accepted frame took a re-step on the threshold

@@ -52,7 +52,7 @@ uint64_t held_period(int64_t integ, uint64_t p_nom, unsigned period_w);
 constexpr unsigned kFitFirst = 4;   // first fit index of the gain table, the first acquire step
 constexpr unsigned kFitLast = 48;   // the gains stop falling here
 constexpr unsigned kFitTop = 63;    // j saturates here
-constexpr unsigned kFitMin = 11;    // FIT_MIN, the least j of the lock
+constexpr unsigned kFitMin = 10;    // FIT_MIN, the least j of the lock
 
 // Least-squares weights of the newest frame, A_j = round(2^17·a_j), B_j = round(2^19·b_j)
 struct FitGains {
