@@ -48,10 +48,11 @@ void range(Env& env, const RangeCase& rc) {
   report.figure("range_loop_delay_d", loop_delay(s.delay_ns / 2.0833, rc.period_cycles), "periods");
 
   // Lock from cold within 200 periods. Lock is taken at fit index FIT_MIN =
-  // 11, the eleventh frame from the phase step, so at M = 221 it cannot come
-  // before about 2,210 periods, and FIT_MIN frames are allowed there.
+  // 10, nine frames after the phase step, so at M = 221 it cannot come before
+  // about 1,989 periods. FIT_MIN frames are allowed there, nine and the wait
+  // for the first frame.
   b.enable();
-  const double limit = std::max(200.0, 11.0 * rc.m);
+  const double limit = std::max(200.0, static_cast<double>(kFitMin) * rc.m);
   const double lock = b.wait_lock(2 * limit);
   report.figure("range_lock_periods", lock, "periods");
   report.figure("range_lock_limit", limit, "periods");
@@ -116,9 +117,9 @@ void range_m221_draws(Env& env) {
   // One local frame at the new period word before the enable
   program_period(env, d, s.period_cycles);
   env.run_cycles(d, static_cast<int64_t>((s.m + 2) * s.period_cycles));
-  // Lock within FIT_MIN = 11 frames of the enable (section 5.3)
+  // Lock within FIT_MIN frames of the enable (section 5.3)
   b.enable();
-  const double limit = 11.0 * s.m;
+  const double limit = static_cast<double>(kFitMin) * s.m;
   const double lock = b.wait_lock(2 * limit);
   report.figure("draw_lock_periods", lock, "periods");
   CHECK(lock > 0 && lock < limit, "lock after %.1f periods (limit %.0f)", lock, limit);

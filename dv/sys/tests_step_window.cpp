@@ -219,8 +219,8 @@ int64_t carry_of(int64_t d, int64_t w) { return d > kFrameM ? floor_div((d - kFr
 // step arithmetic of section 6.1. Frame 2 is reported more than M periods
 // after its boundary, so its step leaves a carry in frame 3's e_full. PHASE_ERR reads frame 3's e_full from
 // S = R + XX_STEP, and ARRIVAL its ts - Zf from D + 1 and the new A from
-// S + 2 (sections 6.3 and 7.2). Frames 3 to 9 take acquire steps, which load
-// no capture registers, and frame 10 (j = 11 = FIT_MIN) completes
+// S + 2 (sections 6.3 and 7.2). Frames 3 to 8 take acquire steps, which load
+// no capture registers, and frame 9 (j = 10 = FIT_MIN) completes
 // the lock: the capture registers load at the end of D + 19 (section 13.4),
 // and TRACK and LOCKED read from D + 23 (section 5.1). Two accesses are at
 // least two cycles apart, so two identical modules on masters of their own
@@ -228,7 +228,7 @@ int64_t carry_of(int64_t d, int64_t w) { return d > kFrameM ? floor_div((d - kFr
 // the first cycle of the new one.
 constexpr unsigned kKeptFrames = 12;
 constexpr double kFrame3Late = 6;  // fine steps
-constexpr unsigned kKeptLockFrame = 10;
+constexpr unsigned kKeptLockFrame = kFitMin - 1;
 
 struct KeptCopy {
   Bench b;
@@ -438,7 +438,7 @@ void step_kept_window(Env& env) {
     for (size_t q = c.reads.size() - 2; q < c.reads.size(); ++q) c.want[q] = static_cast<uint32_t>(k[1].a3);
   }
 
-  // Frames 4 to 9 take acquire steps and load no capture registers
+  // Frames 4 up to the lock frame take acquire steps and load no capture registers
   if (!stamps(4, kKeptLockFrame)) return;
   const uint32_t cap_bit = 1u << kEvCap;
   for (size_t i = 0; i < copies.size(); ++i) {
@@ -457,18 +457,18 @@ void step_kept_window(Env& env) {
           kKeptLockFrame);
   }
 
-  // Frame 10: the update that completes the lock loads the capture registers at the end of D + 19
+  // The lock frame: the update that completes the lock loads the capture registers at the end of D + 19
   for (size_t i = 0; i < copies.size(); ++i) {
     KeptCopy& c = *copies[i];
-    const int64_t d10 = c.r[kKeptLockFrame] + kDecideAfterReport;
+    const int64_t d_lock = c.r[kKeptLockFrame] + kDecideAfterReport;
     if (i == 0) {
-      c.at(d10, "D", kWordAcquire + 1, reg::kEvent, "EVENT.CAP", 0, cap_bit);
-      c.at(d10, "D", kLockShown - 1, reg::kStatus, "STATUS.STATE and LOCKED", kAcquire, 0xF);
-      c.at(d10, "D", kLockShown + 1, reg::kCapSeq, "CAP_SEQ", c.seq(kKeptLockFrame) | 0x100u);
-      c.at(d10, "D", kLockShown + 3, reg::kCapTs, "CAP_TS", static_cast<uint32_t>(c.ts[kKeptLockFrame]));
+      c.at(d_lock, "D", kWordAcquire + 1, reg::kEvent, "EVENT.CAP", 0, cap_bit);
+      c.at(d_lock, "D", kLockShown - 1, reg::kStatus, "STATUS.STATE and LOCKED", kAcquire, 0xF);
+      c.at(d_lock, "D", kLockShown + 1, reg::kCapSeq, "CAP_SEQ", c.seq(kKeptLockFrame) | 0x100u);
+      c.at(d_lock, "D", kLockShown + 3, reg::kCapTs, "CAP_TS", static_cast<uint32_t>(c.ts[kKeptLockFrame]));
     } else {
-      c.at(d10, "D", kWordAcquire + 2, reg::kEvent, "EVENT.CAP", cap_bit, cap_bit);
-      c.at(d10, "D", kLockShown, reg::kStatus, "STATUS.STATE and LOCKED", kTrack | 8u, 0xF);
+      c.at(d_lock, "D", kWordAcquire + 2, reg::kEvent, "EVENT.CAP", cap_bit, cap_bit);
+      c.at(d_lock, "D", kLockShown, reg::kStatus, "STATUS.STATE and LOCKED", kTrack | 8u, 0xF);
     }
   }
   plans_done();
@@ -483,10 +483,10 @@ void step_kept_window(Env& env) {
     KeptCopy& c = *copies[i];
     const BlockModel& m = *c.b.dut->model;
     Dut& d = *c.b.dut;
-    const int64_t r10 = c.r[kKeptLockFrame];
-    CHECK(m.locked() && m.lock_cycle() >= r10 - 1 && m.lock_cycle() <= r10 + 1,
+    const int64_t r_lock = c.r[kKeptLockFrame];
+    CHECK(m.locked() && m.lock_cycle() >= r_lock - 1 && m.lock_cycle() <= r_lock + 1,
           "module %zu: the model locks at cycle %lld, frame %u is reported in cycle %lld", i,
-          static_cast<long long>(m.lock_cycle()), kKeptLockFrame, static_cast<long long>(r10));
+          static_cast<long long>(m.lock_cycle()), kKeptLockFrame, static_cast<long long>(r_lock));
     const bool model_update = !m.updates().empty() && m.updates().front().seq == c.seq(kKeptLockFrame);
     CHECK(model_update, "module %zu: the model did not take frame %u as its first loop update", i, kKeptLockFrame);
     if (model_update) {
@@ -523,10 +523,11 @@ void step_kept_window(Env& env) {
 // Frames are reported after the next local boundary throughout. The link
 // scripts one step of every kind while the module acquires (section 5.3):
 // the correction lacks two hop delays with CORR_VALID clear, gains the first
-// while CORR_VALID stays clear (re-step on the correction change), gains the
-// second with CORR_VALID set (re-step on the change of CORR_VALID), and from
+// while CORR_VALID stays clear, a change far above 2·LOCK_THRESH (re-step on
+// the threshold), gains the second with CORR_VALID set (re-step on the change
+// of CORR_VALID), and from
 // frame 10 on the frames arrive 2.5 coarse steps later, above twice the reset
-// LOCK_THRESH of one coarse step (re-step on the threshold). Every other
+// LOCK_THRESH of one coarse step (re-step on the threshold again). Every other
 // frame from 3 on takes an acquire step. Frames 11 to 13 then count toward
 // LOCK_COUNT = 4, and frame 14 (j = 15, past FIT_MIN) completes the lock.
 // After every window outcome the registers are compared with the model, and
@@ -563,8 +564,8 @@ void step_window_every(Env& env) {
       {2, {kFrequency, "frequency step"}},
       {3, {kAcquireStep, "acquire step after the frequency step"}},
       {4, {kAcquireStep, "acquire step"}},
-      {5, {kReStep, "re-step on the correction change, CORR_VALID clear"}},
-      {6, {kAcquireStep, "acquire step after a re-step on the correction change"}},
+      {5, {kReStep, "re-step on the threshold, a hop delay gained with CORR_VALID clear"}},
+      {6, {kAcquireStep, "acquire step after a re-step on the threshold"}},
       {7, {kReStep, "re-step on the change of CORR_VALID"}},
       {8, {kAcquireStep, "acquire step"}},
       {9, {kAcquireStep, "acquire step"}},
