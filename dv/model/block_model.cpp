@@ -174,6 +174,7 @@ void BlockModel::reset() {
   window_ = {};
   window_k_ = -1;
   next_window_k_ = -1;
+  window_search_ = false;
   pending_.clear();
 
   n_ = 0;
@@ -533,8 +534,19 @@ void BlockModel::advance(int64_t cycle) {
       }
     }
 
-    // Window start
-    if (!window_active_ && next_window_k_ >= 0 && next_window_k_ <= last_index()) {
+    // Window start. The next window's boundary is the first valley with period
+    // index 0 after the last one, which a FRAME write in OFF can bring closer
+    // or move away (section 7.1).
+    if (!window_active_ && window_search_ && next_window_k_ >= 0) {
+      for (int64_t k = std::max(base_, next_window_k_ + 1); k <= last_index(); ++k) {
+        if (valley(k).boundary) {
+          next_window_k_ = k;
+          window_search_ = false;
+          break;
+        }
+      }
+    }
+    if (!window_active_ && !window_search_ && next_window_k_ >= 0 && next_window_k_ <= last_index()) {
       const int64_t known =
           next_window_k_ - 1 >= base_ ? cycle_of(valley(next_window_k_ - 1).z_int()) - kRefLead : now_;
       const int64_t when = std::max(known, window_start_);
@@ -776,10 +788,14 @@ void BlockModel::apply_step(int64_t from_k, int64_t boundary_k, int32_t e_full, 
   // A second phase step before the next boundary refers to the moved one
   last_boundary_z_ += e_full;
 
-  // Sequence from the step boundary on
+  // Sequence from the step boundary on, advanced at every valley of period
+  // index 0, which after a FRAME write in OFF need not be M valleys apart
   const int64_t m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
-  for (int64_t k = std::max(boundary_k, base_); k <= last_index(); ++k) {
-    valley(k).seq = (seq + static_cast<unsigned>((k - boundary_k) / m)) & 0xFF;
+  const int64_t first = std::max(boundary_k, base_);
+  unsigned s = (seq + static_cast<unsigned>((first - boundary_k) / m)) & 0xFF;
+  for (int64_t k = first; k <= last_index(); ++k) {
+    if (k > first && valley(k).boundary) s = (s + 1) & 0xFF;
+    valley(k).seq = s;
   }
   seq_now_ = next_occur_ - 1 >= std::max(boundary_k, base_) ? valley(next_occur_ - 1).seq : seq;
 }
@@ -1010,9 +1026,9 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   take_count(f.n_active, step_at + kCountAfterStep);
 
   // Windows from the next boundary on, started after the step
-  const unsigned m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
   window_active_ = false;
-  next_window_k_ = b + m;
+  next_window_k_ = b;
+  window_search_ = true;
   window_start_ = step_at;
   char text[160];
   std::snprintf(text, sizeof(text), "step at cycle %lld: e_full %d, seq %u, A %lld, Zf %lld, ts %u, corr %u",
@@ -1440,8 +1456,8 @@ void BlockModel::end_window(int64_t cycle, int outcome) {
   window_.state_after = state_;
   window_log_.push_back(window_);
   window_active_ = false;
-  const unsigned m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
-  next_window_k_ = window_k_ + m;
+  next_window_k_ = window_k_;
+  window_search_ = true;
   window_start_ = cycle;
 }
 

@@ -410,6 +410,7 @@ class BlockModel {
   WindowRecord window_;
   int64_t window_k_ = -1;
   int64_t next_window_k_ = -1;
+  bool window_search_ = false;  // next_window_k_ is the boundary after which the next one is looked for
   int64_t window_start_ = 0;
   std::vector<WindowRecord> window_log_;
   std::vector<Pending> pending_;
