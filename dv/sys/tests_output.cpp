@@ -327,8 +327,33 @@ void reset_mid(Env& env) {
   env.check_registers(d, "after reset");
   CHECK(((b.status()) & 7) == kOff, "state not OFF after reset");
 
-  // Relock
+  // Relock. The carrier restarted at the release, so the master is moved to
+  // bring the frame of the phase step half a period away from the commit
+  // records, where the count that the step loads in S + 7 cannot meet one.
+  // The report comes about 939 cycles after the cycle that holds the leading
+  // edge, and a commit point's record 44 cycles before its valley.
   b.program();
+  {
+    constexpr int64_t kReportAfterEdge = 939;
+    constexpr int64_t kCountAfterReport = kPhaseStepAt + kCountAfterStep;
+    constexpr int64_t kRecordBeforeValley = kRefLead - kRefRecord;
+    const int64_t period = static_cast<int64_t>(s.period_cycles);
+    unsigned seq = 0;
+    int64_t zero = 0;
+    if (d.model->next_boundary(-1, seq, zero)) {
+      const int64_t valley = zero >> d.fine_w;
+      const double now = static_cast<double>(env.now_fs());
+      int64_t j = 0;
+      while (b.master->frame_zero_fs(j) + b.link->delay_fs < now + 4 * b.period_fs()) ++j;
+      const double edge = b.master->frame_zero_fs(j) + b.link->delay_fs;
+      const int64_t cycle = static_cast<int64_t>(std::floor((edge - static_cast<double>(d.edge_fs(d.origin()))) /
+                                                            d.cycle_fs()));
+      const int64_t want = valley - kRecordBeforeValley - kCountAfterReport - kReportAfterEdge + period / 2;
+      const int64_t shift = ((want - cycle) % period + period) % period;
+      b.master->phase_fs += static_cast<double>(shift) * d.cycle_fs();
+      report.figure("relock_master_shift", static_cast<double>(shift), "cycles");
+    }
+  }
   b.enable();
   const double relock = b.wait_lock(300);
   report.figure("relock_periods", relock, "periods");
