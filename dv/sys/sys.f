@@ -27,6 +27,8 @@ tests_cal_timing.cpp
 tests_corners.cpp
 tests_step_window.cpp
 tests_chain_end.cpp
+chain_end.cpp
+tests_fit.cpp
 ../model/frame_codec.cpp
 ../model/servo_ref.cpp
 ../model/pulse_model.cpp
