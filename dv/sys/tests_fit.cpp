@@ -132,6 +132,7 @@ struct FitCase {
   bool valid_from_start = true;
   std::vector<Jump> jumps;
   unsigned nominal_lock_j = kFitMin;  // with every window taken and no restart from noise
+  int drift_d = -1;                   // d of the frequency step that the timing must give, -1 for any
 };
 
 int64_t units_of_fine(unsigned fine, unsigned fw) { return static_cast<int64_t>(fine) << (7 - fw); }
@@ -179,7 +180,8 @@ class FitCheck {
     const uint32_t recip = env_.read(dut_, reg::kRecip);
     recip_mant_ = recip & 0x3FFFF;
     recip_shift_ = (recip >> 24) & 0x3F;
-    p_nom_ = (static_cast<int64_t>(env_.read(dut_, reg::kPNomInt)) << 24) | (env_.read(dut_, reg::kPNomFrac) & 0xFFFFFF);
+    p_nom_ = (static_cast<int64_t>(env_.read(dut_, reg::kPNomInt)) << 24) |
+             (env_.read(dut_, reg::kPNomFrac) & 0xFFFFFF);
     i_max_ = env_.read(dut_, reg::kIMax) & 0x7FFFFFFF;
     const uint32_t kp = env_.read(dut_, reg::kKpAcq), ki = env_.read(dut_, reg::kKiAcq);
     kp_mant_ = kp & 0x3FFFF;
@@ -220,13 +222,18 @@ class FitCheck {
     end_.figure("phase_step_periods", step_periods_, "periods from the CTRL write");
     end_.figure("lock_j", lock_j_, "fit index of the lock");
     end_.figure("lock_j_spec", spec_lock_j_, "fit index of the lock from the outcomes seen");
-    end_.figure("lock_j_nominal", fc_.nominal_lock_j, "fit index without restarts");
+    end_.figure("lock_j_nominal", fc_.nominal_lock_j, "fit index without restarts from noise");
+    end_.figure("lock_frame", lock_frame_, "frames after the phase step's frame");
     end_.figure("frames_checked", checked_, "frames");
-    end_.figure("frames_exact", exact_, "frames with every register predicted");
+    end_.figure("frames_exact", exact_, "frames that match the prediction");
     end_.figure("mismatches", mismatches_, "frames");
     end_.figure("freq_step_d", freq_d_, "periods on the old word");
     end_.figure("freq_step_carry", freq_carry_, "fine steps");
     CHECK(lock_j_ > 0, "no lock seen in ACQUIRE after the phase step");
+    if (fc_.drift_d >= 0) {
+      CHECK(freq_d_ == fc_.drift_d, "the frequency step ran d = %d periods on the old word, the case needs %d",
+            freq_d_, fc_.drift_d);
+    }
     CHECK(mismatches_ == 0, "%u frames of the acquisition differ from sections 5.3 and 6.1 (first at j = %u: %s)",
           mismatches_, first_bad_j_, first_bad_.c_str());
     if (lock_j_ > 0 && spec_lock_j_ > 0) {
@@ -253,12 +260,12 @@ class FitCheck {
 
   int64_t clamp_p(int64_t x) const { return std::clamp<int64_t>(x, 0, (int64_t{1} << period_w_) - 1); }
 
-  // Periods on the old word (section 6.1), and n; -1 when the timing lies too
-  // close to a cycle boundary to tell
-  void drift_periods(int64_t ts, int64_t zf, int64_t integ, int* d_out, int* n_out) const {
+  // Periods d on the old word (section 6.1) and the gain normalization L of
+  // section 6.2; -1 when the timing lies too close to a cycle boundary to tell
+  void drift_periods(int64_t ts, int64_t zf, int64_t integ, int* d_out, int* l_out) const {
     const double p_fine = static_cast<double>(p_nom_ + integ) / 16777216.0;
     const int64_t r0 = (ts >> fw_) + kSyncBits * kBitCycles;
-    std::set<int> ds, ns;
+    std::set<int> ds, ls;
     for (int dr = -1; dr <= 1; ++dr) {
       for (int dv = -1; dv <= 1; ++dv) {
         const int64_t r = r0 + dr;
@@ -270,11 +277,11 @@ class FitCheck {
         const int64_t commit = valley(n) - kRefLead;
         const int64_t write = r + kDecideCycles + kStageCycles;
         ds.insert(n + (commit <= write ? 1 : 0));
-        ns.insert(n);
+        ls.insert(static_cast<int>(bit_length(m_ + static_cast<unsigned>(n))));
       }
     }
     *d_out = ds.size() == 1 ? *ds.begin() : -1;
-    *n_out = ns.size() == 1 ? *ns.begin() : -1;
+    *l_out = ls.size() == 1 ? *ls.begin() : -1;
   }
 
   void mismatch(unsigned j, const char* fmt, ...) __attribute__((format(printf, 3, 4))) {
@@ -316,7 +323,6 @@ class FitCheck {
       if (*step_frame_out_ < 0) *step_frame_out_ = k;
       count_ = 0;
       cv_step_ = cv;
-      corr_prev_ = corr;
       carry_ = 0;
       thresh_restep_ = false;
       if (step_periods_ < 0) {
@@ -336,16 +342,14 @@ class FitCheck {
     j_ = std::min(j_ + 1, kFitIndexTop);
     const int64_t e_full = r.err;
     const int64_t e = sat(e_full, 18);
-    const int64_t thr_units = static_cast<int64_t>(lock_thresh_) << (7 - fw_);
-    const bool corr_jump = std::llabs(static_cast<int64_t>(corr) - static_cast<int64_t>(corr_prev_)) >= thr_units;
     Kind kind = Kind::kAcquire;
     if (miss) {
       kind = j_ <= 3 ? Kind::kWait : Kind::kMiss;
     } else if (j_ == 2) {
-      kind = corr_jump ? Kind::kWait : Kind::kHold;
+      kind = Kind::kHold;
     } else if (j_ == 3) {
-      kind = corr_jump ? Kind::kWait : Kind::kFreq;
-    } else if (cv != cv_step_ || corr_jump) {
+      kind = Kind::kFreq;
+    } else if (cv != cv_step_) {
       kind = Kind::kRestep;
     } else if (std::llabs(e_full) >= 2 * static_cast<int64_t>(lock_thresh_)) {
       kind = thresh_restep_ ? Kind::kThreshFreq : Kind::kThreshRestep;
@@ -355,7 +359,10 @@ class FitCheck {
     ++checked_;
     const bool seen_lock = r.state() == kTrack;
     if (kind == Kind::kLock && spec_lock_j_ == 0) spec_lock_j_ = j_;
-    if (seen_lock) lock_j_ = j_;
+    if (seen_lock) {
+      lock_j_ = j_;
+      lock_frame_ = static_cast<int>(k - step_frame_);
+    }
     if (kind == Kind::kLock && !seen_lock) {
       mismatch(j_, "count %u, |e| %lld < LOCK_THRESH and CORR_VALID set, but STATUS reads %s", count_,
                static_cast<long long>(std::llabs(e)), state_name(r.state()));
@@ -367,20 +374,24 @@ class FitCheck {
     const int64_t cf = c_f(corr, prev_.y);
     const int64_t carry_in = carry_;
     bool carry_known = carry_known_;
-    int d = -1, n = -1;
+    int d = -1, l_bits = -1;
     const int64_t zf = lf->ts_fine - cf + carry_in - e_full;
-    drift_periods(lf->ts_fine, zf, i0, &d, &n);
+    drift_periods(lf->ts_fine, zf, i0, &d, &l_bits);
     carry_ = 0;
     carry_known_ = true;
     switch (kind) {
       case Kind::kMiss:
       case Kind::kWait:
       case Kind::kHold:
-        if (r.integ != i0) mismatch(j_, "%s moved INTEG from %lld to %d", kind_name(kind), static_cast<long long>(i0), r.integ);
+        if (r.integ != i0) {
+          mismatch(j_, "%s moved INTEG from %lld to %d", kind_name(kind), static_cast<long long>(i0), r.integ);
+        }
         break;
       case Kind::kRestep:
       case Kind::kThreshRestep: {
-        if (r.integ != i0) mismatch(j_, "%s moved INTEG from %lld to %d", kind_name(kind), static_cast<long long>(i0), r.integ);
+        if (r.integ != i0) {
+          mismatch(j_, "%s moved INTEG from %lld to %d", kind_name(kind), static_cast<long long>(i0), r.integ);
+        }
         const int64_t a = cf - carry_in;
         if (carry_known && r.arrival != a) {
           mismatch(j_, "%s: ARRIVAL %d, expected c_f - carry = %lld - %lld", kind_name(kind), r.arrival,
@@ -423,7 +434,9 @@ class FitCheck {
                      static_cast<long long>(v), static_cast<long long>(carry_in), r.arrival,
                      static_cast<long long>(a));
           }
-          if (d > static_cast<int>(m_)) carry_ = floor_shift(static_cast<__int128>(d - static_cast<int>(m_)) * w + 128, 8);
+          if (d > static_cast<int>(m_)) {
+            carry_ = floor_shift(static_cast<__int128>(d - static_cast<int>(m_)) * w + 128, 8);
+          }
         }
         if (freq && !r.settled()) mismatch(j_, "FREQ_SETTLED clear after the frequency step");
         if (kind == Kind::kFreq && freq_d_ < 0) {
@@ -433,10 +446,8 @@ class FitCheck {
         break;
       }
       case Kind::kLock: {
-        int l_bits = -1;
-        if (n >= 0) l_bits = static_cast<int>(bit_length(m_ + static_cast<unsigned>(n)));
         if (l_bits < 0) {
-          report.info("  j = %u: n lies too close to a cycle boundary, the lock update is not checked", j_);
+          report.info("  j = %u: L lies too close to a cycle boundary, the lock update is not checked", j_);
           break;
         }
         const int s_i = std::min<int>(static_cast<int>(ki_shift_) + l_bits + 1, 63);
@@ -452,7 +463,9 @@ class FitCheck {
           mismatch(j_, "lock update: period word 0x%llx, expected 0x%llx", static_cast<unsigned long long>(r.period),
                    static_cast<unsigned long long>(p1));
         }
-        if (r.y != y_of(i1)) mismatch(j_, "lock update: FREQ_EST %d, expected %lld", r.y, static_cast<long long>(y_of(i1)));
+        if (r.y != y_of(i1)) {
+          mismatch(j_, "lock update: FREQ_EST %d, expected %lld", r.y, static_cast<long long>(y_of(i1)));
+        }
         if (carry_known && r.arrival != a) {
           mismatch(j_, "lock update: ARRIVAL %d, expected ts - Zf = %lld", r.arrival, static_cast<long long>(a));
         }
@@ -490,13 +503,12 @@ class FitCheck {
       cv_step_ = cv;
     }
     thresh_restep_ = kind == Kind::kThreshRestep;
-    if (!miss) corr_prev_ = corr;
     return seen_lock;
   }
 
   void log(unsigned k, Kind kind, uint32_t corr, bool cv, const Regs& r, int d, int64_t carry) {
-    report.info("  frame %3u j %2u %-24s cv %d corr %+6lld e_full %6d INTEG %11d FREQ_EST %7d ARRIVAL %9d d %2d carry %lld"
-                " count %u",
+    report.info("  frame %3u j %2u %-24s cv %d corr %+6lld e_full %6d INTEG %11d FREQ_EST %7d ARRIVAL %9d d %2d"
+                " carry %lld count %u",
                 k - step_frame_, j_, kind_name(kind), cv ? 1 : 0,
                 static_cast<long long>(corr) - static_cast<long long>(corr_ref_), r.err, r.integ, r.y, r.arrival, d,
                 static_cast<long long>(carry), count_);
@@ -516,7 +528,7 @@ class FitCheck {
   Regs prev_;
   unsigned j_ = 0, count_ = 0, step_frame_ = 0;
   bool cv_step_ = false, thresh_restep_ = false;
-  uint32_t corr_prev_ = 0, corr_ref_ = 0;
+  uint32_t corr_ref_ = 0;
   std::shared_ptr<int64_t> step_frame_out_;
   int64_t carry_ = 0;
   bool carry_known_ = true;
@@ -525,7 +537,7 @@ class FitCheck {
   double step_periods_ = -1;
   unsigned lock_j_ = 0, spec_lock_j_ = 0, checked_ = 0, exact_ = 0, mismatches_ = 0, first_bad_j_ = 0, shown_ = 0;
   std::string first_bad_;
-  int freq_d_ = -1;
+  int freq_d_ = -1, lock_frame_ = -1;
   double freq_carry_ = 0;
 };
 
@@ -548,13 +560,14 @@ void fit_test(Env& env, const FitCase& fc) {
   const int64_t full = b.link->hop_correction();
   b.link->corr_valid = fc.valid_from_start;
   auto step_frame = std::make_shared<int64_t>(-1);
-  b.link->hook = [&fc, units, full, missing, step_frame](unsigned k, FramePlan& p) {
+  b.link->hook = [jumps = fc.jumps, valid0 = fc.valid_from_start, units, full, missing, step_frame](
+                     unsigned k, FramePlan& p) {
     int64_t corr = full - missing;
-    bool valid = fc.valid_from_start;
-    for (size_t i = 0; i < fc.jumps.size(); ++i) {
-      if (*step_frame >= 0 && static_cast<int64_t>(k) >= *step_frame + fc.jumps[i].after) {
+    bool valid = valid0;
+    for (size_t i = 0; i < jumps.size(); ++i) {
+      if (*step_frame >= 0 && static_cast<int64_t>(k) >= *step_frame + jumps[i].after) {
         corr += units[i];
-        valid = valid || fc.jumps[i].set_valid;
+        valid = valid || jumps[i].set_valid;
       }
     }
     p.frame.corr = static_cast<uint32_t>(corr) & 0xFFFFFF;
@@ -586,6 +599,7 @@ FitCase drift_late(unsigned m, double period_cycles) {
   fc.setup.latency_low = period_cycles - report - 40;
   fc.setup.latency_high = period_cycles - report - 20;
   fc.setup.latency_seed1 = period_cycles - report - 30;
+  fc.drift_d = 2;
   return fc;
 }
 
@@ -601,13 +615,15 @@ void fit_report_late(Env& env) {
   fc.setup.period_cycles = 2400;
   fc.setup.latency_low = 2875;
   fc.setup.latency_high = 2875;
+  fc.drift_d = 2;
   fit_test(env, fc);
 }
 
 // 2 MHz and M = 16 at the chain end's latency, CORR_VALID clear at first. A
 // hop of the given fine steps completes at the 6th frame after the phase step
-// and CORR_VALID follows 3 frames later with a hop of 20 ns. Both re-steps
-// restart the count, so the lock comes at j = 14.
+// and CORR_VALID follows 3 frames later with a hop of 20 ns. A hop below
+// 2·LOCK_THRESH goes into the fit, and the CORR_VALID re-step restarts the
+// count, so the lock comes at j = 14.
 FitCase short_hop(unsigned fine) {
   FitCase fc;
   fc.setup.prefix = "fit";
@@ -626,11 +642,13 @@ void fit_short_hop_30(Env& env) { fit_test(env, short_hop(30)); }
 
 void fit_short_hop_63(Env& env) { fit_test(env, short_hop(63)); }
 
-// Two hops of 80 fine steps in consecutive frames, each a re-step on the
-// correction and neither a frequency step
+// Two hops of 80 fine steps in consecutive frames: a re-step on the
+// threshold, then a frequency step that starts the fit again at j = 3, so
+// the lock comes at j = 11 of the new fit, 15 frames after the phase step
 void fit_two_hops(Env& env) {
   FitCase fc = short_hop(80);
   fc.jumps.insert(fc.jumps.begin() + 1, {7, 80, 0, false});
+  fc.nominal_lock_j = kFitMin;
   fit_test(env, fc);
 }
 
