@@ -21,7 +21,7 @@ namespace {
 // Constants of the acquisition
 // =============================================================================
 
-constexpr unsigned kFitMin = 11;
+constexpr unsigned kFitMin = 10;
 constexpr unsigned kFitTableTop = 48;
 constexpr unsigned kFitIndexTop = 63;
 constexpr unsigned kCountTop = 15;
@@ -63,21 +63,23 @@ unsigned bit_length(uint64_t x) {
 // Weights of the newest frame in the line through j = 1 and 3 .. j
 // =============================================================================
 
+// After a re-step at j = 4 the line has one phase for j = 1 and 3, another for
+// 4 .. j, and a common slope, so S = 2 + S_xx over 4 .. j
 struct Weights {
   int64_t a = 0;  // A_j = round(2^17 a_j)
   int64_t b = 0;  // B_j = round(2^19 b_j)
 };
 
-Weights fit_weights(unsigned j) {
+Weights fit_weights(unsigned j, bool split) {
   j = std::min(j, kFitTableTop);
-  __int128 n = j - 1, sx = 1, sxx = 1;
-  for (unsigned x = 3; x <= j; ++x) {
+  __int128 n = split ? j - 3 : j - 1, sx = split ? 0 : 1, sxx = split ? 0 : 1;
+  for (unsigned x = split ? 4 : 3; x <= j; ++x) {
     sx += x;
     sxx += static_cast<__int128>(x) * x;
   }
-  const __int128 den = n * sxx - sx * sx;  // N·S_xx
-  const __int128 dev = n * j - sx;          // N·(j − mean)
-  const __int128 a_num = den + dev * dev;   // a = a_num / (N·den)
+  const __int128 den = n * sxx - sx * sx + (split ? 2 * n : 0);  // N·S
+  const __int128 dev = n * j - sx;                                 // N·(j − mean)
+  const __int128 a_num = den + dev * dev;                          // a = a_num / (N·den)
   const __int128 a_den = n * den;
   Weights w;
   w.a = static_cast<int64_t>(((a_num << 18) + a_den) / (2 * a_den));
@@ -325,6 +327,7 @@ class FitCheck {
       cv_step_ = cv;
       carry_ = 0;
       thresh_restep_ = false;
+      split_ = false;
       if (step_periods_ < 0) {
         step_periods_ = (end_.bench->master->frame_zero_fs(k) - static_cast<double>(end_.ctrl_fs)) / end_.period;
       }
@@ -349,10 +352,10 @@ class FitCheck {
       kind = Kind::kHold;
     } else if (j_ == 3) {
       kind = Kind::kFreq;
-    } else if (cv != cv_step_) {
+    } else if (cv != cv_step_ || (j_ == 4 && !cv)) {
       kind = Kind::kRestep;
     } else if (std::llabs(e_full) >= 2 * static_cast<int64_t>(lock_thresh_)) {
-      kind = thresh_restep_ ? Kind::kThreshFreq : Kind::kThreshRestep;
+      kind = thresh_restep_ && cv ? Kind::kThreshFreq : Kind::kThreshRestep;
     } else if (cv && std::llabs(e) < lock_thresh_ && count_ + 1 >= lock_count_ && j_ >= kFitMin) {
       kind = Kind::kLock;
     }
@@ -403,7 +406,7 @@ class FitCheck {
       case Kind::kThreshFreq:
       case Kind::kAcquire: {
         const bool freq = kind != Kind::kAcquire;
-        const Weights wj = fit_weights(j_);
+        const Weights wj = fit_weights(j_, split_);
         const int64_t g = freq ? r_m_ : ((wj.b * r_m_) >> 18);
         const int64_t term = shift48(static_cast<__int128>(g) * e, 6 - static_cast<int>(l_m_));
         const int64_t i1 = clamp_i(i0 + term);
@@ -492,6 +495,7 @@ class FitCheck {
       case Kind::kThreshFreq:
         count_ = 0;
         j_ = 3;
+        split_ = false;
         break;
       case Kind::kAcquire:
         if (cv) count_ = std::llabs(e) < lock_thresh_ ? std::min(count_ + 1, kCountTop) : 0;
@@ -503,13 +507,14 @@ class FitCheck {
       cv_step_ = cv;
     }
     thresh_restep_ = kind == Kind::kThreshRestep;
+    if ((kind == Kind::kRestep || kind == Kind::kThreshRestep) && j_ == 4) split_ = true;
     return seen_lock;
   }
 
   void log(unsigned k, Kind kind, uint32_t corr, bool cv, const Regs& r, int d, int64_t carry) {
-    report.info("  frame %3u j %2u %-24s cv %d corr %+6lld e_full %6d INTEG %11d FREQ_EST %7d ARRIVAL %9d d %2d"
+    report.info("  frame %3u j %2u%s %-24s cv %d corr %+6lld e_full %6d INTEG %11d FREQ_EST %7d ARRIVAL %9d d %2d"
                 " carry %lld count %u",
-                k - step_frame_, j_, kind_name(kind), cv ? 1 : 0,
+                k - step_frame_, j_, split_ ? "s" : " ", kind_name(kind), cv ? 1 : 0,
                 static_cast<long long>(corr) - static_cast<long long>(corr_ref_), r.err, r.integ, r.y, r.arrival, d,
                 static_cast<long long>(carry), count_);
   }
@@ -527,7 +532,7 @@ class FitCheck {
 
   Regs prev_;
   unsigned j_ = 0, count_ = 0, step_frame_ = 0;
-  bool cv_step_ = false, thresh_restep_ = false;
+  bool cv_step_ = false, thresh_restep_ = false, split_ = false;
   uint32_t corr_ref_ = 0;
   std::shared_ptr<int64_t> step_frame_out_;
   int64_t carry_ = 0;
@@ -619,9 +624,10 @@ void fit_report_late(Env& env) {
   fit_test(env, fc);
 }
 
-// 2 MHz and M = 16 at the chain end's latency, CORR_VALID clear at first. A
-// hop of the given fine steps completes at the 6th frame after the phase step
-// and CORR_VALID follows 3 frames later with a hop of 20 ns. A hop below
+// 2 MHz and M = 16 at the chain end's latency, CORR_VALID clear at first, so
+// j = 4 takes a re-step and the fit has two phases from then on. A hop of the
+// given fine steps completes at the 6th frame after the phase step and
+// CORR_VALID follows 3 frames later with a hop of 20 ns. A hop below
 // 2·LOCK_THRESH goes into the fit, and the CORR_VALID re-step restarts the
 // count, so the lock comes at j = 14.
 FitCase short_hop(unsigned fine) {
@@ -642,12 +648,23 @@ void fit_short_hop_30(Env& env) { fit_test(env, short_hop(30)); }
 
 void fit_short_hop_63(Env& env) { fit_test(env, short_hop(63)); }
 
-// Two hops of 80 fine steps in consecutive frames: a re-step on the
-// threshold, then a frequency step that starts the fit again at j = 3, so
-// the lock comes at j = 11 of the new fit, 15 frames after the phase step
+// Two hops of 80 fine steps in consecutive frames with CORR_VALID clear: two
+// re-steps on the threshold, as the second error may be a second hop, then
+// the CORR_VALID re-step at j = 10, so the lock comes at j = 14
 void fit_two_hops(Env& env) {
   FitCase fc = short_hop(80);
   fc.jumps.insert(fc.jumps.begin() + 1, {7, 80, 0, false});
+  fit_test(env, fc);
+}
+
+// The same two changes of 80 fine steps with CORR_VALID set throughout: a
+// re-step on the threshold, then the frequency step that follows one, which
+// starts the fit again at j = 3. The second change is read as a drift of 80
+// fine steps a frame, which the fit from the restart takes out.
+void fit_two_jumps_valid(Env& env) {
+  FitCase fc = short_hop(80);
+  fc.valid_from_start = true;
+  fc.jumps = {{6, 80, 0, false}, {7, 80, 0, false}};
   fc.nominal_lock_j = kFitMin;
   fit_test(env, fc);
 }
@@ -679,6 +696,7 @@ Register r6("fit_short_hop_63", fit_short_hop_63);
 Register r7("fit_two_hops", fit_two_hops);
 Register r8("fit_lock_count_1", fit_lock_count_1);
 Register r9("fit_lock_count_15", fit_lock_count_15);
+Register r10("fit_two_jumps_valid", fit_two_jumps_valid);
 
 }  // namespace
 
