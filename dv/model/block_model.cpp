@@ -154,7 +154,6 @@ void BlockModel::reset() {
   handover_ = kHandover;
   a_set_ = false;
   thresh_restep_ = false;
-  split_fit_ = false;
   freq_settled_ = false;
   lock_count_ = 0;
   misses_ = 0;
@@ -1020,7 +1019,6 @@ void BlockModel::take_step(Pending& p, int64_t cycle) {
   carry_ = 0;
   a_set_ = false;
   thresh_restep_ = false;
-  split_fit_ = false;
   freq_settled_ = false;
   lock_count_ = 0;
   misses_ = 0;
@@ -1122,7 +1120,6 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, bool servo_tur
     in.c_f = r.c_f;
     in.frequency = kind == kFrequencyStep;
     in.j = fit_j_;
-    in.split = split_fit_;
     in.m = regs_.at(reg::kFrame) ? regs_.at(reg::kFrame) : 256;
     in.p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
     in.i_max = regs_.at(reg::kIMax);
@@ -1178,7 +1175,6 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, bool servo_tur
 
   arrival_ = wrap32(static_cast<int64_t>(p.ts) - window_.zf - value);
   w_eff_ = regs_.at(reg::kWin);
-  const bool cv_before = step_cv_;
   step_cv_ = f.corr_valid;
   if (kind != kAcquireStep) lock_count_ = 0;
   misses_ = 0;
@@ -1191,13 +1187,8 @@ void BlockModel::window_step(Pending& p, int64_t cycle, int kind, bool servo_tur
     freq_stepped_ = true;
     freq_settled_ = true;
   }
-  // A re-step at j = 4, whatever its reason, splits the fit's phase
-  if (kind == kReStep && fit_j_ == kFitFirst) split_fit_ = true;
   static const char* const names[] = {"re-step", "frequency step", "acquire step"};
-  const char* why = kind != kReStep             ? ""
-                    : servo_turned              ? ", on the threshold"
-                    : f.corr_valid != cv_before ? ", on CORR_VALID"
-                                                : ", at j = 4 with CORR_VALID clear";
+  const char* why = kind != kReStep ? "" : servo_turned ? ", on the threshold" : ", on CORR_VALID";
   char text[320];
   std::snprintf(text, sizeof(text),
                 "%s at cycle %lld: e_full %d, seq %u, j %u, step %d, carry %d, A %lld, Zf %lld, ts %u, corr %u, "
@@ -1282,9 +1273,7 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
       window_step(p, cycle, kFrequencyStep, false, arrival_old);
       return;
     }
-    // The frame at j = 4 re-steps with CORR_VALID clear, as the modules above
-    // may have stepped their frequency in the frame before
-    if (f.corr_valid != step_cv_ || (fit_j_ == kFitFirst && !f.corr_valid)) {
+    if (f.corr_valid != step_cv_) {
       thresh_restep_ = false;
       window_step(p, cycle, kReStep, false, arrival_old);
       return;
@@ -1296,10 +1285,7 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
       // j = 3 at its frame. With CORR_VALID clear it may be a second hop.
       const bool frequency = thresh_restep_ && f.corr_valid;
       thresh_restep_ = !frequency;
-      if (frequency) {
-        fit_j_ = kFitFirst - 1;
-        split_fit_ = false;
-      }
+      if (frequency) fit_j_ = kFitFirst - 1;
       window_step(p, cycle, frequency ? kFrequencyStep : kReStep, true, arrival_old);
       return;
     }

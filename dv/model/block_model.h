@@ -362,7 +362,6 @@ class BlockModel {
   unsigned handover_ = 0;      // updates since lock in TRACK and HOLDOVER, kHandover once it ends
   bool a_set_ = false;         // the window at j = 2 has set A
   bool thresh_restep_ = false;    // the last accepted frame took a re-step on the threshold
-  bool split_fit_ = false;        // the frame at j = 4 took a re-step, so the fit has two phases
   bool freq_settled_ = false;
   unsigned lock_count_ = 0;
   unsigned misses_ = 0;

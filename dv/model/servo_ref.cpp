@@ -68,21 +68,20 @@ uint64_t held_period(int64_t integ, uint64_t p_nom, unsigned period_w) {
   return static_cast<uint64_t>(clamp(p, 0, (int64_t{1} << period_w) - 1));
 }
 
-FitGains fit_gains(unsigned j, bool split) {
+FitGains fit_gains(unsigned j) {
   j = std::min(std::max(j, kFitFirst), kFitLast);
 
-  // Frames at 1 and 3 .. j, N = j - 1 of them, or after a split at 4 .. j, N = j - 3
+  // Frames at 1 and 3 .. j, N = j - 1 of them
   int64_t n = 0, sum = 0, sum_sq = 0;
-  for (int64_t x = split ? 4 : 1; x <= static_cast<int64_t>(j); ++x) {
+  for (int64_t x = 1; x <= static_cast<int64_t>(j); ++x) {
     if (x == 2) continue;
     ++n;
     sum += x;
     sum_sq += x * x;
   }
 
-  // N·S = N·Σx² − (Σx)², plus 2N for the frames at 1 and 3 of a split fit.
-  // With t = N·j − Σx: b = t / (N·S) and a = (N·S + t²) / (N·N·S).
-  const int64_t spread = n * sum_sq - sum * sum + (split ? 2 * n : 0);
+  // With S = N·Σx² − (Σx)² and t = N·j − Σx: b = t / S and a = (S + t²) / (N·S)
+  const int64_t spread = n * sum_sq - sum * sum;
   const int64_t t = n * static_cast<int64_t>(j) - sum;
   auto nearest = [](int64_t num, int64_t den) { return (2 * num + den) / (2 * den); };
   FitGains g;
@@ -105,7 +104,7 @@ uint32_t frame_recip(unsigned m) {
 StepResult fit_step(ServoState& state, const StepInputs& in) {
   const int32_t e = static_cast<int32_t>(saturate(in.e_full, 18));
   const unsigned l_m = frame_log2(in.m);
-  const FitGains gains = fit_gains(in.j, in.split);
+  const FitGains gains = fit_gains(in.j);
 
   // Integrator
   const int64_t g = in.frequency ? int64_t{frame_recip(in.m)} : (int64_t{gains.b} * frame_recip(in.m)) >> 18;

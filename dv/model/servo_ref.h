@@ -54,14 +54,12 @@ constexpr unsigned kFitLast = 48;   // the gains stop falling here
 constexpr unsigned kFitTop = 63;    // j saturates here
 constexpr unsigned kFitMin = 10;    // FIT_MIN, the least j of the lock
 
-// Least-squares weights of the newest frame, A_j = round(2^17·a_j), B_j = round(2^19·b_j).
-// The split fit, after a re-step at j = 4, has one phase for j = 1 and 3,
-// another from j = 4 on, and a common slope.
+// Least-squares weights of the newest frame, A_j = round(2^17·a_j), B_j = round(2^19·b_j)
 struct FitGains {
   uint32_t a = 0;
   uint32_t b = 0;
 };
-FitGains fit_gains(unsigned j, bool split);
+FitGains fit_gains(unsigned j);
 
 // L_M = ceil(log2 M) and R(M) = round(2^(17 + L_M) / M)
 unsigned frame_log2(unsigned m);
@@ -73,7 +71,6 @@ struct StepInputs {
   int64_t c_f = 0;
   bool frequency = false;  // g = R(M) and u = e_full
   unsigned j = kFitFirst;
-  bool split = false;  // gains of the fit after a re-step at j = 4
   unsigned m = 16;
   int64_t d = 0;  // periods on the old word from the frame's boundary
   uint64_t p_nom = 0;

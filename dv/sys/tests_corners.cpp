@@ -60,7 +60,7 @@ void window_rej_edge(Env& env) {
     return;
   }
 
-  // Past the two steps after the frequency step
+  // Past the two acquire steps after the frequency step
   auto next_outcome = [&]() {
     const size_t seen = m.windows().size();
     return env.run_until([&] { return m.windows().size() > seen; }, 3 * frame_fs);

@@ -145,75 +145,29 @@ void selftest_link(Env& env) {
 // Servo arithmetic closed around an ideal time base
 // =============================================================================
 
-// The gain tables against the formulas of section 5.3, then the phase step,
+// The gain table against the formulas of section 5.3, then the phase step,
 // the frequency step and the acquire steps closed around an ideal time base
 // whose new word applies from period d after the boundary, d above M
 // included. After the step of fit index j the carrier must predict frame
 // j + 1 where the least-squares line through the timestamps of frames 1 and
-// 3 to j does. In the split runs the timestamps jump by a few fine steps from
-// frame 4 on, frame 4 takes a re-step, and the line has one phase for frames
-// 1 and 3, another from frame 4 on, and a common slope.
-
-// Weights of the newest frame in doubles, from the formulas of section 5.3
-void fit_weights_of(unsigned j, bool split, double& a, double& b) {
-  std::vector<double> x;
-  if (!split) x.push_back(1.0);
-  for (unsigned i = split ? 4 : 3; i <= j; ++i) x.push_back(i);
-  double mean = 0, sxx = split ? 2.0 : 0.0;
-  for (double v : x) mean += v / static_cast<double>(x.size());
-  for (double v : x) sxx += (v - mean) * (v - mean);
-  a = 1.0 / static_cast<double>(x.size()) + (j - mean) * (j - mean) / sxx;
-  b = (j - mean) / sxx;
-}
-
-// Prediction at frame j of the least-squares line through the frames before
-// it, with a phase of its own for frames 1 and 3 when split
-double fit_prediction(const std::vector<double>& ts, unsigned j, bool split) {
-  std::vector<std::vector<unsigned>> groups(1);
-  groups[0].push_back(1);
-  for (unsigned i = 3; i < j; ++i) {
-    if (split && i == 4) groups.emplace_back();
-    groups.back().push_back(i);
-  }
-  double sxy = 0, sxx = 0, mx = 0, my = 0;
-  for (const auto& g : groups) {
-    mx = 0;
-    my = 0;
-    for (unsigned i : g) {
-      mx += i / static_cast<double>(g.size());
-      my += ts[i] / static_cast<double>(g.size());
-    }
-    for (unsigned i : g) {
-      sxy += (i - mx) * (ts[i] - my);
-      sxx += (i - mx) * (i - mx);
-    }
-  }
-
-  // The newest group's mean carries the phase
-  return my + sxy / sxx * (j - mx);
-}
-
+// 3 to j does.
 void selftest_fit(Env& env) {
   double table_worst = 0;
-  for (bool split : {false, true}) {
-    for (unsigned j = split ? kFitFirst + 1 : kFitFirst; j <= kFitLast; ++j) {
-      double a = 0, b = 0;
-      fit_weights_of(j, split, a, b);
-      const FitGains g = fit_gains(j, split);
-      table_worst = std::max({table_worst, std::fabs(g.a - a * 131072.0), std::fabs(g.b - b * 524288.0)});
-    }
+  for (unsigned j = kFitFirst; j <= kFitLast; ++j) {
+    std::vector<double> x = {1.0};
+    for (unsigned i = 3; i <= j; ++i) x.push_back(i);
+    double mean = 0, sxx = 0;
+    for (double v : x) mean += v / static_cast<double>(x.size());
+    for (double v : x) sxx += (v - mean) * (v - mean);
+    const double a = 1.0 / static_cast<double>(x.size()) + (j - mean) * (j - mean) / sxx;
+    const double b = (j - mean) / sxx;
+    const FitGains g = fit_gains(j);
+    table_worst = std::max({table_worst, std::fabs(g.a - a * 131072.0), std::fabs(g.b - b * 524288.0)});
   }
   CHECK(table_worst <= 0.5, "A_j or B_j lies %.3f from 2^17·a_j or 2^19·b_j", table_worst);
-  const FitGains g4 = fit_gains(4, false), g5 = fit_gains(5, true), g6 = fit_gains(6, true);
-  CHECK(g4.a == 93623 && g4.b == 149797, "A_4 = %u and B_4 = %u, 93,623 and 149,797 expected", g4.a, g4.b);
-  CHECK(g5.a == 78643 && g5.b == 104858, "A_5 = %u and B_5 = %u of the split fit, 78,643 and 104,858 expected",
-        g5.a, g5.b);
-  CHECK(g6.a == 76459 && g6.b == 131072, "A_6 = %u and B_6 = %u of the split fit, 76,459 and 131,072 expected",
-        g6.a, g6.b);
-  for (bool split : {false, true}) {
-    CHECK(fit_gains(60, split).a == fit_gains(48, split).a && fit_gains(60, split).b == fit_gains(48, split).b,
-          "j above 48 is taken as 48 (split %d)", split ? 1 : 0);
-  }
+  CHECK(fit_gains(4).a == 93623 && fit_gains(4).b == 149797, "A_4 = %u and B_4 = %u, 93,623 and 149,797 expected",
+        fit_gains(4).a, fit_gains(4).b);
+  CHECK(fit_gains(60).a == fit_gains(48).a && fit_gains(60).b == fit_gains(48).b, "j above 48 is taken as 48");
   CHECK(frame_recip(1) == (1u << 17) && frame_recip(256) == (1u << 17) && frame_recip(9) == 233017,
         "R(M) of 1, 256 or 9 is %u, %u, %u", frame_recip(1), frame_recip(256), frame_recip(9));
   report.figure("fit_table_worst", table_worst, "LSB");
@@ -226,10 +180,8 @@ void selftest_fit(Env& env) {
   const Gain recip{139810, 8 + fine_w};
   const uint32_t corr = 20000 * 128;  // c_f moves by some 64 fine steps at 100 ppm
   const unsigned frames = 40;
-  const double split_jump = 11.0;  // fine steps from frame 4 on
   std::normal_distribution<double> noise(0.0, 3.0);
-  double worst = 0, worst_quiet = 0, worst_split = 0;
-  unsigned split_runs = 0;
+  double worst = 0, worst_quiet = 0;
   const std::pair<unsigned, int64_t> cases[] = {{16, 4}, {16, 17}, {9, 7}, {9, 14}, {221, 4}, {2, 3}, {1, 2}};
   for (const auto& c : cases) {
     const unsigned m = c.first;
@@ -238,14 +190,10 @@ void selftest_fit(Env& env) {
       const double master_frame = static_cast<double>(m) * p_nom_fine * (1 + ppm * 1e-6);
       const double t0 = 54321.37;
       const double c_true = static_cast<double>(corr_to_fine(corr, 0, fine_w));
-      for (int run = 0; run < 4; ++run) {
-        const bool quiet = run & 1;
-        const bool split = run & 2;
-        split_runs += split && quiet;
+      for (int quiet = 0; quiet < 2; ++quiet) {
         std::vector<double> ts(frames + 2);
         for (unsigned j = 1; j <= frames + 1; ++j) {
-          ts[j] = std::floor(t0 + j * master_frame + c_true + (quiet ? 0.0 : noise(env.rng)) +
-                             (split && j >= 4 ? split_jump : 0.0));
+          ts[j] = std::floor(t0 + j * master_frame + c_true + (quiet ? 0.0 : noise(env.rng)));
         }
         ServoState st;
         st.period = p_nom;
@@ -266,27 +214,34 @@ void selftest_fit(Env& env) {
           r.e_full += carry;
           carry = 0;
 
-          // The carrier's error against the fit of the frames before; the
-          // re-step of frame 4 has no fit to meet
-          if (j >= 4 && !(split && j == 4)) {
-            const double predicted = fit_prediction(ts, j, split);
+          // The carrier's error against the fit of the frames before
+          if (j >= 4) {
+            std::vector<double> x = {1.0};
+            for (unsigned i = 3; i < j; ++i) x.push_back(i);
+            double mx = 0, my = 0;
+            for (double v : x) {
+              mx += v / static_cast<double>(x.size());
+              my += ts[static_cast<size_t>(v)] / static_cast<double>(x.size());
+            }
+            double sxy = 0, sxx = 0;
+            for (double v : x) {
+              sxy += (v - mx) * (ts[static_cast<size_t>(v)] - my);
+              sxx += (v - mx) * (v - mx);
+            }
+            const double predicted = my + sxy / sxx * (j - mx);
             const double diff = std::fabs(r.e_full - (ts[j] - predicted));
             worst = std::max(worst, diff);
             if (quiet) worst_quiet = std::max(worst_quiet, diff);
-            if (split) worst_split = std::max(worst_split, diff);
             if (std::getenv("VP_TRACE") && diff > 1.5) {
-              report.info("M %u, d %lld, %d ppm, quiet %d, split %d, j %u: e_full %d, fit %.2f", m,
-                          static_cast<long long>(d), ppm, quiet ? 1 : 0, split ? 1 : 0, j, r.e_full,
-                          ts[j] - predicted);
+              report.info("M %u, d %lld, %d ppm, quiet %d, j %u: e_full %d, fit %.2f", m,
+                          static_cast<long long>(d), ppm, quiet, j, r.e_full, ts[j] - predicted);
             }
           }
 
-          // Phase step, A, frequency step, re-step, acquire steps
+          // Phase step, A, frequency step, acquire steps
           int64_t step = 0;
           if (j == 1) {
             zq += int64_t{r.e_full} << 24;
-          } else if (split && j == 4) {
-            step = r.e_full;
           } else if (j >= 3) {
             StepInputs in;
             in.corr = corr;
@@ -294,7 +249,6 @@ void selftest_fit(Env& env) {
             in.c_f = r.c_f;
             in.frequency = j == 3;
             in.j = j;
-            in.split = split;
             in.m = m;
             in.d = d;
             in.p_nom = p_nom;
@@ -315,8 +269,6 @@ void selftest_fit(Env& env) {
   }
   report.figure("fit_step_worst_diff", worst, "fine steps");
   report.figure("fit_step_worst_diff_quiet", worst_quiet, "fine steps");
-  report.figure("fit_step_worst_diff_split", worst_split, "fine steps");
-  report.figure("fit_step_split_runs_quiet", split_runs, "runs");
   CHECK(worst <= 4, "the acquisition steps depart from the least-squares fit by %.2f fine steps", worst);
 }
 

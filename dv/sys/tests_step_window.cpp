@@ -522,15 +522,14 @@ void step_kept_window(Env& env) {
 
 // Frames are reported after the next local boundary throughout. The link
 // scripts one step of every kind while the module acquires (section 5.3):
-// the correction lacks two hop delays with CORR_VALID clear, so frame 3 (j =
-// 4) takes a re-step and the fit has two phases from then on. The correction
-// gains the first hop while CORR_VALID stays clear, a change far above
-// 2·LOCK_THRESH (re-step on the threshold), then the second with CORR_VALID
-// set (re-step on the change of CORR_VALID), and from frame 10 on the frames
-// arrive 2.5 coarse steps later, above twice the reset LOCK_THRESH of one
-// coarse step (re-step on the threshold again). Every other frame from 4 on
-// takes an acquire step. Frames 11 to 13 then count toward LOCK_COUNT = 4,
-// and frame 14 (j = 15, past FIT_MIN) completes the lock.
+// the correction lacks two hop delays with CORR_VALID clear, gains the first
+// while CORR_VALID stays clear, a change far above 2·LOCK_THRESH (re-step on
+// the threshold), gains the second with CORR_VALID set (re-step on the change
+// of CORR_VALID), and from
+// frame 10 on the frames arrive 2.5 coarse steps later, above twice the reset
+// LOCK_THRESH of one coarse step (re-step on the threshold again). Every other
+// frame from 3 on takes an acquire step. Frames 11 to 13 then count toward
+// LOCK_COUNT = 4, and frame 14 (j = 15, past FIT_MIN) completes the lock.
 // After every window outcome the registers are compared with the model, and
 // the frame after each step must be accepted in the window of its own
 // boundary.
@@ -563,7 +562,7 @@ void step_window_every(Env& env) {
   const std::map<unsigned, Scripted> script = {
       {0, {kPhase, "phase step"}},
       {2, {kFrequency, "frequency step"}},
-      {3, {kReStep, "re-step at j = 4 with CORR_VALID clear, after the frequency step"}},
+      {3, {kAcquireStep, "acquire step after the frequency step"}},
       {4, {kAcquireStep, "acquire step"}},
       {5, {kReStep, "re-step on the threshold, a hop delay gained with CORR_VALID clear"}},
       {6, {kAcquireStep, "acquire step after a re-step on the threshold"}},
