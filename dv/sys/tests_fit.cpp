@@ -63,23 +63,21 @@ unsigned bit_length(uint64_t x) {
 // Weights of the newest frame in the line through j = 1 and 3 .. j
 // =============================================================================
 
-// After a re-step at j = 4 the line has one phase for j = 1 and 3, another for
-// 4 .. j, and a common slope, so S = 2 + S_xx over 4 .. j
 struct Weights {
   int64_t a = 0;  // A_j = round(2^17 a_j)
   int64_t b = 0;  // B_j = round(2^19 b_j)
 };
 
-Weights fit_weights(unsigned j, bool split) {
+Weights fit_weights(unsigned j) {
   j = std::min(j, kFitTableTop);
-  __int128 n = split ? j - 3 : j - 1, sx = split ? 0 : 1, sxx = split ? 0 : 1;
-  for (unsigned x = split ? 4 : 3; x <= j; ++x) {
+  __int128 n = j - 1, sx = 1, sxx = 1;
+  for (unsigned x = 3; x <= j; ++x) {
     sx += x;
     sxx += static_cast<__int128>(x) * x;
   }
-  const __int128 den = n * sxx - sx * sx + (split ? 2 * n : 0);  // N·S
-  const __int128 dev = n * j - sx;                                 // N·(j − mean)
-  const __int128 a_num = den + dev * dev;                          // a = a_num / (N·den)
+  const __int128 den = n * sxx - sx * sx;  // N·S_xx
+  const __int128 dev = n * j - sx;          // N·(j − mean)
+  const __int128 a_num = den + dev * dev;   // a = a_num / (N·den)
   const __int128 a_den = n * den;
   Weights w;
   w.a = static_cast<int64_t>(((a_num << 18) + a_den) / (2 * a_den));
@@ -327,7 +325,6 @@ class FitCheck {
       cv_step_ = cv;
       carry_ = 0;
       thresh_restep_ = false;
-      split_ = false;
       if (step_periods_ < 0) {
         step_periods_ = (end_.bench->master->frame_zero_fs(k) - static_cast<double>(end_.ctrl_fs)) / end_.period;
       }
@@ -352,7 +349,7 @@ class FitCheck {
       kind = Kind::kHold;
     } else if (j_ == 3) {
       kind = Kind::kFreq;
-    } else if (cv != cv_step_ || (j_ == 4 && !cv)) {
+    } else if (cv != cv_step_) {
       kind = Kind::kRestep;
     } else if (std::llabs(e_full) >= 2 * static_cast<int64_t>(lock_thresh_)) {
       kind = thresh_restep_ && cv ? Kind::kThreshFreq : Kind::kThreshRestep;
@@ -406,7 +403,7 @@ class FitCheck {
       case Kind::kThreshFreq:
       case Kind::kAcquire: {
         const bool freq = kind != Kind::kAcquire;
-        const Weights wj = fit_weights(j_, split_);
+        const Weights wj = fit_weights(j_);
         const int64_t g = freq ? r_m_ : ((wj.b * r_m_) >> 18);
         const int64_t term = shift48(static_cast<__int128>(g) * e, 6 - static_cast<int>(l_m_));
         const int64_t i1 = clamp_i(i0 + term);
@@ -495,7 +492,6 @@ class FitCheck {
       case Kind::kThreshFreq:
         count_ = 0;
         j_ = 3;
-        split_ = false;
         break;
       case Kind::kAcquire:
         if (cv) count_ = std::llabs(e) < lock_thresh_ ? std::min(count_ + 1, kCountTop) : 0;
@@ -507,14 +503,13 @@ class FitCheck {
       cv_step_ = cv;
     }
     thresh_restep_ = kind == Kind::kThreshRestep;
-    if ((kind == Kind::kRestep || kind == Kind::kThreshRestep) && j_ == 4) split_ = true;
     return seen_lock;
   }
 
   void log(unsigned k, Kind kind, uint32_t corr, bool cv, const Regs& r, int d, int64_t carry) {
-    report.info("  frame %3u j %2u%s %-24s cv %d corr %+6lld e_full %6d INTEG %11d FREQ_EST %7d ARRIVAL %9d d %2d"
+    report.info("  frame %3u j %2u %-24s cv %d corr %+6lld e_full %6d INTEG %11d FREQ_EST %7d ARRIVAL %9d d %2d"
                 " carry %lld count %u",
-                k - step_frame_, j_, split_ ? "s" : " ", kind_name(kind), cv ? 1 : 0,
+                k - step_frame_, j_, kind_name(kind), cv ? 1 : 0,
                 static_cast<long long>(corr) - static_cast<long long>(corr_ref_), r.err, r.integ, r.y, r.arrival, d,
                 static_cast<long long>(carry), count_);
   }
@@ -532,7 +527,7 @@ class FitCheck {
 
   Regs prev_;
   unsigned j_ = 0, count_ = 0, step_frame_ = 0;
-  bool cv_step_ = false, thresh_restep_ = false, split_ = false;
+  bool cv_step_ = false, thresh_restep_ = false;
   uint32_t corr_ref_ = 0;
   std::shared_ptr<int64_t> step_frame_out_;
   int64_t carry_ = 0;
@@ -624,10 +619,9 @@ void fit_report_late(Env& env) {
   fit_test(env, fc);
 }
 
-// 2 MHz and M = 16 at the chain end's latency, CORR_VALID clear at first, so
-// j = 4 takes a re-step and the fit has two phases from then on. A hop of the
-// given fine steps completes at the 6th frame after the phase step and
-// CORR_VALID follows 3 frames later with a hop of 20 ns. A hop below
+// 2 MHz and M = 16 at the chain end's latency, CORR_VALID clear at first. A
+// hop of the given fine steps completes at the 6th frame after the phase step
+// and CORR_VALID follows 3 frames later with a hop of 20 ns. A hop below
 // 2·LOCK_THRESH goes into the fit, and the CORR_VALID re-step restarts the
 // count, so the lock comes at j = 14.
 FitCase short_hop(unsigned fine) {
