@@ -1254,6 +1254,25 @@ void BlockModel::accept(Pending& p, int64_t cycle) {
   const int32_t thresh = static_cast<int32_t>(regs_.at(reg::kLock) & 0xFFFF);
   if (state_ == kAcquire) {
     fit_j_ = std::min(fit_j_ + 1, kFitTop);
+
+    // A frame at j = 2 or 3 with another CORR_VALID than the phase step's only
+    // sets A, and the next frame takes a new phase step, with no miss counted
+    if (!freq_stepped_ && f.corr_valid != step_cv_) {
+      const uint64_t p_nom = (uint64_t{regs_.at(reg::kPNomInt)} << 24) | regs_.at(reg::kPNomFrac);
+      stage_after_report(p.report, kWordHold, kWordHold, held_period(servo_.integ, p_nom, period_w_));
+      lock_count_ = 0;
+      misses_ = 0;
+      char text[200];
+      std::snprintf(text, sizeof(text), "wait for a step at cycle %lld: j %u changes CORR_VALID, e_full %d, seq %u, "
+                    "ts %u, corr %u, corr_valid %d", static_cast<long long>(cycle), fit_j_, r.e_full, f.seq, p.ts,
+                    f.corr, f.corr_valid ? 1 : 0);
+      notes_.push_back(text);
+      end_window(cycle, f.corr_valid ? 0 : 1);
+      stepped_ = false;
+      next_window_k_ = -1;
+      return;
+    }
+
     if (!a_set_) {
       // The window at j = 2 only sets A; P holds at P_NOM + I
       a_set_ = true;
