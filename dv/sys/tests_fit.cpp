@@ -124,6 +124,7 @@ struct Jump {
   unsigned fine = 0;  // hop in fine steps
   double ns = 0;      // and in ns
   bool set_valid = false;
+  bool clear_valid = false;
 };
 
 struct FitCase {
@@ -143,13 +144,26 @@ int64_t units_of_ns(double ns) { return std::llround(ns * 1e6 / (kNominalCycleFs
 // Frame-by-frame check of the acquisition (sections 5.3 and 6.1)
 // =============================================================================
 
-enum class Kind { kPhase, kHold, kWait, kFreq, kThreshFreq, kAcquire, kRestep, kThreshRestep, kLock, kMiss };
+enum class Kind {
+  kPhase,
+  kHold,
+  kWait,
+  kValidWait,
+  kFreq,
+  kThreshFreq,
+  kAcquire,
+  kRestep,
+  kThreshRestep,
+  kLock,
+  kMiss
+};
 
 const char* kind_name(Kind k) {
   switch (k) {
     case Kind::kPhase: return "phase step";
     case Kind::kHold: return "hold";
     case Kind::kWait: return "wait for a step";
+    case Kind::kValidWait: return "wait on CORR_VALID";
     case Kind::kFreq: return "frequency step";
     case Kind::kThreshFreq: return "threshold frequency step";
     case Kind::kAcquire: return "acquire step";
@@ -256,6 +270,26 @@ class FitCheck {
     return sat(floor_shift(static_cast<__int128>(t) * recip_mant_, static_cast<int>(recip_shift_)), 18);
   }
 
+  // Whole fine steps of Zf at the boundary of frame k + 1, less the fraction
+  // of Z at the step, on the step's word: Zf lies at this value or one above
+  int64_t zf_after(unsigned k) const {
+    const __int128 periods = static_cast<__int128>(k + 1 - step_frame_) * m_;
+    return zf_step_ + static_cast<int64_t>((periods * step_period_) >> 24);
+  }
+
+  // A frame that only sets A sets it to ts - Zf, with Zf known to within the fraction of Z
+  void check_hold_arrival(Kind kind, unsigned k, int64_t ts, int32_t arrival) {
+    if (!zf_known_) return;
+    const int64_t z = zf_after(k - 1);
+    const int64_t a0 = wrap32(ts - z - 1), a1 = wrap32(ts - z);
+    if (arrival != a0 && arrival != a1) {
+      mismatch(j_, "%s: ARRIVAL %d, expected ts - Zf = %lld or %lld", kind_name(kind), arrival,
+               static_cast<long long>(a0), static_cast<long long>(a1));
+    }
+  }
+
+  static int64_t wrap32(int64_t x) { return static_cast<int32_t>(static_cast<uint32_t>(x)); }
+
   int64_t clamp_i(int64_t x) const { return std::clamp<int64_t>(x, -i_max_, i_max_); }
 
   int64_t clamp_p(int64_t x) const { return std::clamp<int64_t>(x, 0, (int64_t{1} << period_w_) - 1); }
@@ -315,9 +349,18 @@ class FitCheck {
     const bool cv = lf->plan.frame.corr_valid;
     frame_bad_ = false;
 
-    // Phase step
+    // Phase step, due on the frame after a wait on CORR_VALID
     if (j_ == 0) {
-      if (!r.stepped() || r.state() != kAcquire) return r.state() == kTrack;
+      const bool due = step_due_;
+      step_due_ = false;
+      if (!r.stepped() || r.state() != kAcquire) {
+        if (due) {
+          mismatch(1, "no phase step on the frame after the wait on CORR_VALID: STATUS 0x%08x", r.status);
+          log(k, Kind::kPhase, corr, cv, r, -1, 0);
+        }
+        return r.state() == kTrack;
+      }
+      const int64_t z_before = zf_known_ ? zf_after(k - 1) : 0;
       j_ = 1;
       step_frame_ = k;
       if (*step_frame_out_ < 0) *step_frame_out_ = k;
@@ -332,6 +375,21 @@ class FitCheck {
       const int64_t a = c_f(corr, prev_.y);
       if (r.integ != prev_.integ) mismatch(1, "phase step moved INTEG from %d to %d", prev_.integ, r.integ);
       if (r.arrival != a) mismatch(1, "phase step: ARRIVAL %d, c_f %lld", r.arrival, static_cast<long long>(a));
+
+      // Referred to the boundary after the waiting frame's, on the carrier of the step before
+      if (due && zf_known_) {
+        const int64_t z = z_before;
+        const int64_t e0 = wrap32(lf->ts_fine - a - z - 1), e1 = wrap32(lf->ts_fine - a - z);
+        if (r.err != e0 && r.err != e1) {
+          mismatch(1, "phase step after the wait: PHASE_ERR %d, expected %lld or %lld", r.err,
+                   static_cast<long long>(e0), static_cast<long long>(e1));
+        }
+      }
+
+      // Carrier of this step: Zf of its boundary is ts - c_f, with the fraction of Z kept
+      zf_known_ = true;
+      zf_step_ = lf->ts_fine - a;
+      step_period_ = r.period;
       log(k, Kind::kPhase, corr, cv, r, -1, 0);
       if (!frame_bad_) ++exact_;
       return false;
@@ -343,7 +401,9 @@ class FitCheck {
     const int64_t e_full = r.err;
     const int64_t e = sat(e_full, 18);
     Kind kind = Kind::kAcquire;
-    if (miss) {
+    if (j_ <= 3 && cv != cv_step_) {
+      kind = Kind::kValidWait;
+    } else if (miss) {
       kind = j_ <= 3 ? Kind::kWait : Kind::kMiss;
     } else if (j_ == 2) {
       kind = Kind::kHold;
@@ -380,12 +440,30 @@ class FitCheck {
     carry_ = 0;
     carry_known_ = true;
     switch (kind) {
+      case Kind::kValidWait: {
+        if (miss) mismatch(j_, "%s raised a miss: MISS_CNT %u, %u before", kind_name(kind), r.miss, prev_.miss);
+        if (r.state() != kAcquire) mismatch(j_, "%s: STATUS reads %s", kind_name(kind), state_name(r.state()));
+        if (r.stepped()) mismatch(j_, "%s: STEPPED still set (STATUS 0x%08x)", kind_name(kind), r.status);
+        if (r.integ != i0) {
+          mismatch(j_, "%s moved INTEG from %lld to %d", kind_name(kind), static_cast<long long>(i0), r.integ);
+        }
+        if (r.period != clamp_p(p_nom_ + i0)) {
+          mismatch(j_, "%s: period word 0x%llx, expected P_NOM + I = 0x%llx", kind_name(kind),
+                   static_cast<unsigned long long>(r.period),
+                   static_cast<unsigned long long>(clamp_p(p_nom_ + i0)));
+        }
+
+        check_hold_arrival(kind, k, lf->ts_fine, r.arrival);
+        step_due_ = true;
+        break;
+      }
       case Kind::kMiss:
       case Kind::kWait:
       case Kind::kHold:
         if (r.integ != i0) {
           mismatch(j_, "%s moved INTEG from %lld to %d", kind_name(kind), static_cast<long long>(i0), r.integ);
         }
+        if (kind == Kind::kHold) check_hold_arrival(kind, k, lf->ts_fine, r.arrival);
         break;
       case Kind::kRestep:
       case Kind::kThreshRestep: {
@@ -481,6 +559,7 @@ class FitCheck {
     // Lock count and fit index for the next frame
     switch (kind) {
       case Kind::kWait:
+      case Kind::kValidWait:
         j_ = 0;
         break;
       case Kind::kMiss:
@@ -528,6 +607,8 @@ class FitCheck {
   Regs prev_;
   unsigned j_ = 0, count_ = 0, step_frame_ = 0;
   bool cv_step_ = false, thresh_restep_ = false;
+  bool step_due_ = false, zf_known_ = false;
+  int64_t zf_step_ = 0, step_period_ = 0;
   uint32_t corr_ref_ = 0;
   std::shared_ptr<int64_t> step_frame_out_;
   int64_t carry_ = 0;
@@ -567,7 +648,8 @@ void fit_test(Env& env, const FitCase& fc) {
     for (size_t i = 0; i < jumps.size(); ++i) {
       if (*step_frame >= 0 && static_cast<int64_t>(k) >= *step_frame + jumps[i].after) {
         corr += units[i];
-        valid = valid || jumps[i].set_valid;
+        if (jumps[i].set_valid) valid = true;
+        if (jumps[i].clear_valid) valid = false;
       }
     }
     p.frame.corr = static_cast<uint32_t>(corr) & 0xFFFFFF;
@@ -681,6 +763,26 @@ void fit_lock_count_1(Env& env) { fit_test(env, lock_count(1)); }
 
 void fit_lock_count_15(Env& env) { fit_test(env, lock_count(15)); }
 
+// M = 8 at 1 MHz with a CORR_VALID change before the frequency step. At
+// j = 2 the correction gains the 20 ns of the hop above as CORR_VALID is set.
+// At j = 3 it loses them as CORR_VALID clears, and both come back at j = 6 of
+// the new fit as a re-step. The changing frame only sets A, and the next one
+// takes a new phase step, so the lock comes at j = 10 of the new fit.
+FitCase valid_change(unsigned j) {
+  FitCase fc = lock_count(4);
+  if (j == 2) {
+    fc.valid_from_start = false;
+    fc.jumps = {{1, 0, 20, true, false}};
+  } else {
+    fc.jumps = {{2, 0, -20, false, true}, {8, 0, 20, true, false}};
+  }
+  return fc;
+}
+
+void fit_valid_change_2(Env& env) { fit_test(env, valid_change(2)); }
+
+void fit_valid_change_3(Env& env) { fit_test(env, valid_change(3)); }
+
 Register r1("fit_drift_late", fit_drift_late);
 Register r2("fit_drift_late_m2", fit_drift_late_m2);
 Register r3("fit_report_late", fit_report_late);
@@ -691,6 +793,8 @@ Register r7("fit_two_hops", fit_two_hops);
 Register r8("fit_lock_count_1", fit_lock_count_1);
 Register r9("fit_lock_count_15", fit_lock_count_15);
 Register r10("fit_two_jumps_valid", fit_two_jumps_valid);
+Register r11("fit_valid_change_2", fit_valid_change_2);
+Register r12("fit_valid_change_3", fit_valid_change_3);
 
 }  // namespace
 
