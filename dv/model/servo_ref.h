@@ -45,4 +45,47 @@ void servo_update(ServoState& state, int32_t e, const Gain& kp, const Gain& ki, 
 // Holdover word
 uint64_t held_period(int64_t integ, uint64_t p_nom, unsigned period_w);
 
+// =============================================================================
+// Steps of the acquisition
+// =============================================================================
+
+constexpr unsigned kFitFirst = 4;   // first fit index of the gain table, the first acquire step
+constexpr unsigned kFitLast = 48;   // the gains stop falling here
+constexpr unsigned kFitTop = 63;    // j saturates here
+constexpr unsigned kFitMin = 10;    // FIT_MIN, the least j of the lock
+
+// Least-squares weights of the newest frame, A_j = round(2^17·a_j), B_j = round(2^19·b_j)
+struct FitGains {
+  uint32_t a = 0;
+  uint32_t b = 0;
+};
+FitGains fit_gains(unsigned j);
+
+// L_M = ceil(log2 M) and R(M) = round(2^(17 + L_M) / M)
+unsigned frame_log2(unsigned m);
+uint32_t frame_recip(unsigned m);
+
+struct StepInputs {
+  uint32_t corr = 0;
+  int32_t e_full = 0;
+  int64_t c_f = 0;
+  bool frequency = false;  // g = R(M) and u = e_full
+  unsigned j = kFitFirst;
+  unsigned m = 16;
+  int64_t d = 0;  // periods on the old word from the frame's boundary
+  uint64_t p_nom = 0;
+  uint32_t i_max = 0;
+  Gain recip;
+  unsigned period_w = 40;
+  unsigned fine_w = 5;
+};
+
+struct StepResult {
+  int32_t step = 0;   // fine steps by which the carrier moves
+  int32_t carry = 0;  // added to the next window's e_full
+};
+
+// Steps 5s to 13s: updates I, P and y
+StepResult fit_step(ServoState& state, const StepInputs& in);
+
 }  // namespace vp
