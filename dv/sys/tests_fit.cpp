@@ -288,6 +288,25 @@ class FitCheck {
     }
   }
 
+  // e_full of a phase step of frame k on the carrier of the step before. It
+  // refers to the last boundary whose valley lies in cycle R or earlier
+  // (section 5.3), frame k's own or, when R falls next to the valley of the
+  // one after, that one. Valley and R are known to within a cycle, and Zf to
+  // within its fraction.
+  std::vector<int64_t> step_errors(unsigned k, int64_t ts, int64_t cf) const {
+    const int64_t report = (ts >> fw_) + kSyncBits * kBitCycles;
+    auto valley_lo = [&](unsigned frame) { return (zf_after(frame - 1) >> fw_) - 1; };
+    auto valley_hi = [&](unsigned frame) { return ((zf_after(frame - 1) + 1) >> fw_) + 1; };
+    std::vector<int64_t> errors;
+    for (unsigned frame = k; frame <= k + 1; ++frame) {
+      if (valley_lo(frame) > report + 1 || valley_hi(frame + 1) <= report - 1) continue;
+      const int64_t z = zf_after(frame - 1);
+      errors.push_back(wrap32(ts - cf - z - 1));
+      errors.push_back(wrap32(ts - cf - z));
+    }
+    return errors;
+  }
+
   static int64_t wrap32(int64_t x) { return static_cast<int32_t>(static_cast<uint32_t>(x)); }
 
   int64_t clamp_i(int64_t x) const { return std::clamp<int64_t>(x, -i_max_, i_max_); }
@@ -360,7 +379,8 @@ class FitCheck {
         }
         return r.state() == kTrack;
       }
-      const int64_t z_before = zf_known_ ? zf_after(k - 1) : 0;
+      const std::vector<int64_t> e_step = due && zf_known_ ? step_errors(k, lf->ts_fine, c_f(corr, prev_.y)) :
+                                                             std::vector<int64_t>{};
       j_ = 1;
       step_frame_ = k;
       if (*step_frame_out_ < 0) *step_frame_out_ = k;
@@ -376,13 +396,13 @@ class FitCheck {
       if (r.integ != prev_.integ) mismatch(1, "phase step moved INTEG from %d to %d", prev_.integ, r.integ);
       if (r.arrival != a) mismatch(1, "phase step: ARRIVAL %d, c_f %lld", r.arrival, static_cast<long long>(a));
 
-      // Referred to the boundary after the waiting frame's, on the carrier of the step before
-      if (due && zf_known_) {
-        const int64_t z = z_before;
-        const int64_t e0 = wrap32(lf->ts_fine - a - z - 1), e1 = wrap32(lf->ts_fine - a - z);
-        if (r.err != e0 && r.err != e1) {
-          mismatch(1, "phase step after the wait: PHASE_ERR %d, expected %lld or %lld", r.err,
-                   static_cast<long long>(e0), static_cast<long long>(e1));
+      if (!e_step.empty()) {
+        std::string text;
+        for (int64_t e : e_step) text += " " + std::to_string(e);
+        if (std::find(e_step.begin(), e_step.end(), r.err) == e_step.end()) {
+          mismatch(1, "phase step after the wait: PHASE_ERR %d, expected one of%s", r.err, text.c_str());
+        } else {
+          report.info("  phase step after the wait: PHASE_ERR %d, one of%s", r.err, text.c_str());
         }
       }
 
