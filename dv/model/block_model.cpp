@@ -1090,7 +1090,7 @@ ServoResult BlockModel::window_error(const Pending& p) const {
 
 // Periods d on the old word from the window's boundary: n, and one more when
 // the commit point of the first valley after the report, at its time before
-// the step, ends at or before the cycle D + XX_STAGE that writes the word
+// the step, ends at or before the cycle D + 17 that writes the word
 int64_t BlockModel::old_word_periods(int64_t report) const {
   int64_t d = valley_count(report);
   for (int64_t k = std::max(base_, window_k_); k <= last_index(); ++k) {

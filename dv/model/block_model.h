@@ -31,7 +31,7 @@ constexpr int64_t kReportSpan = 1;  // a frame decoded to its end is reported wi
 constexpr int64_t kDecideAfterReport = 3;  // D = R + 3
 constexpr int64_t kDecideAfterHold = 1;    // D = C + RX_HOLD + 1 without a leading edge
 constexpr int64_t kWordAcquire = 18;       // update in ACQUIRE, the one that completes a lock, D + 18
-constexpr int64_t kWordFitStep = 17;       // frequency step and acquire step, D + XX_STAGE
+constexpr int64_t kWordFitStep = 17;       // frequency step and acquire step, D + 17
 constexpr int64_t kWordTrack = 17;
 constexpr int64_t kWordHold = 4;
 constexpr int64_t kActiveAfterCommit = 12;  // PHASE_STATUS.ACTIVE follows a plan from here
@@ -40,7 +40,7 @@ constexpr int64_t kActiveAfterRecord = 8;   // PHASE_STATUS.ACTIVE follows a pla
 constexpr int64_t kRecordGap = 8;           // least spacing of two records
 constexpr int64_t kPhaseStepAt = 9;         // the time base takes a phase step in S = R + 9
 constexpr int64_t kReStepAt = 11;
-constexpr int64_t kFitStepAt = 26;          // frequency step and acquire step, S = R + XX_STEP
+constexpr int64_t kFitStepAt = 26;          // frequency step and acquire step, S = R + 26
 constexpr int64_t kStepRecord = 4;          // step records in S + 4 and S + 13
 constexpr int64_t kStepRecordSecond = 9;
 constexpr int64_t kCountAfterReport = 9;    // STATUS.N reads an ACQUIRE frame's count from R + 9

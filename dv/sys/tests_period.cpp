@@ -157,7 +157,7 @@ void period_word_status(Env& env) {
   // One whole frame at the restored P_NOM before enabling (section 5.2)
   env.run_cycles(d, static_cast<int64_t>((s.m + 1) * s.period_cycles));
 
-  // Frequency step: the word written at the end of D + XX_STAGE, D = R + 3.
+  // Frequency step: the word written at the end of D + 17, D = R + 3.
   // The model's report R_m lies within one cycle of R.
   AccessPlan plan(d);
   std::vector<TimedAccess*> step_reads;

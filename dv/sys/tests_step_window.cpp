@@ -188,7 +188,7 @@ int64_t sat18(int64_t v) { return std::min<int64_t>(std::max<int64_t>(v, -(1 << 
 // Periods d on the old word after a boundary (section 6.1): the valleys from
 // the boundary, included, whose cycle is at or before the report cycle R, and
 // one more when the commit point of the next valley ends at or before D +
-// XX_STAGE. Period k after the boundary runs words[k] (24 fraction bits). A
+// 17. Period k after the boundary runs words[k] (24 fraction bits). A
 // valley or that commit point within three cycles of its limit leaves d open.
 int64_t old_periods(int64_t zf, const std::vector<int64_t>& words, int64_t report, unsigned fw, bool& near) {
   int64_t zq = zf * (int64_t{1} << 24);
@@ -218,7 +218,7 @@ int64_t carry_of(int64_t d, int64_t w) { return d > kFrameM ? floor_div((d - kFr
 // error to fit. The test computes both steps from the timestamps with the
 // step arithmetic of section 6.1. Frame 2 is reported more than M periods
 // after its boundary, so its step leaves a carry in frame 3's e_full. PHASE_ERR reads frame 3's e_full from
-// S = R + XX_STEP, and ARRIVAL its ts - Zf from D + 1 and the new A from
+// S = R + 26, and ARRIVAL its ts - Zf from D + 1 and the new A from
 // S + 2 (sections 6.3 and 7.2). Frames 3 to 8 take acquire steps, which load
 // no capture registers, and frame 9 (j = 10 = FIT_MIN) completes
 // the lock: the capture registers load at the end of D + 19 (section 13.4),
@@ -385,7 +385,7 @@ void step_kept_window(Env& env) {
   report.figure("kept_old_periods_d3", static_cast<double>(k[0].d3), "periods");
   report.figure("kept_carry_frame3", static_cast<double>(k[0].carry2), "fine steps");
 
-  // Around D and S = R + XX_STEP of frame 3
+  // Around D and S = R + 26 of frame 3
   for (size_t i = 0; i < copies.size(); ++i) {
     KeptCopy& c = *copies[i];
     const KeptSteps& x = k[i];
