@@ -42,9 +42,10 @@ up to 32 phases across the chain. It is written in SystemVerilog for one
   a leading-edge timestamp from the TDC report, correct across the coarse wrap.
 - Predicted arrival window with guarded receiver enable, and the
   ACQUIRE / TRACK / HOLDOVER / LOS state machine with sequence tracking.
-- Acquisition with a phase step, a frequency step from a constant table of
-  1/M and re-steps by the drift only, so that a cold chain of four modules
-  locks in under 200 periods.
+- Acquisition as a least-squares fit of phase and frequency made of steps,
+  with gains from a constant table, so that the end of a four-hop chain locks
+  with a small frequency error and a cold chain of four modules locks in
+  under 200 periods.
 - PI servo on a serial datapath with one two-stage 18x18 multiplier, gains
   normalized by the frame delay so that the reset gains are stable over the
   whole carrier and chain range, a gain hand-over after lock, and anti-windup.
@@ -93,36 +94,36 @@ neighbours close to 200 ppm apart, 200 ps RMS edge jitter and a carrier of
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| Lock from cold, one module, M = 8 / M = 16 | under 200 periods | 78 / 134 periods | sys/lock_cold_m8, sys/lock_cold_m16 |
+| Lock from cold, one module, M = 8 / M = 16 | under 200 periods | 94 / 166 periods | sys/lock_cold_m8, sys/lock_cold_m16 |
 | Whole-chain cold start, four modules, M = 16, seeds 1 to 3 | under 200 periods | 172 periods at every seed | sys/chain_4_m16 |
 | Whole-chain cold start, four modules, M = 8, seeds 1 to 3 | under 200 periods | 116 periods at every seed | sys/chain_4_m8 |
-| Carrier-zero error of module 4, M = 16, 4,000 periods from its lock, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 96 / 212 / 248 ps RMS, 292 / 554 / 423 ps peak | sys/chain_4_m16 |
-| Carrier-zero error of module 4, M = 8, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 153 / 103 / 104 ps RMS, 813 / 227 / 359 ps peak | sys/chain_4_m8 |
-| One module fed as module 4 of a four-hop chain, 2 MHz, M = 16, 400 ps RMS edge jitter, latency 2,870 to 2,910 cycles (seeds 1 to 10) or 3,400 to 3,480 cycles (seeds 1 to 4) | lock under 200 periods, 250 ps RMS, 1 ns peak over 4,000 periods | lock after 150 to 152 periods; 76 to 289 ps RMS and 255 to 1,486 ps peak, missed at four of 14 seeds at either build (see known issues) | sys/chain_end, sys/chain_end_late |
-| Carrier-zero error, first 4,000 periods after lock, one module, seeds 1 to 5 | 250 ps RMS, 1 ns peak | 55 to 91 ps RMS, 244 to 506 ps peak | sys/track_from_lock |
-| Eight modules, 32 phases | every module locked, carriers at g·T/32, 1 ns peak | locked by 180 periods, sequences agree, valleys in order, 1,068 to 1,376 ps worst valley error at six modules (missed, see known issues) | sys/chain_8 |
-| Frames reported after the next local boundary, four modules at M = 8 and 1.2 MHz (module 4 reports 646 cycles after it) | every boundary after a step gets its window (section 6.3) | 15 of 15 windows after steps accepted, every module's registers equal to the model's after each window, lock after 68 to 116 periods | sys/step_window_chain |
-| Holdover error after 16 missed frames | under 1 ns | 52 ps peak, 25 ps RMS | sys/holdover_16 |
-| Lock, tracking and holdover at 100 kHz, M = 1 / M = 11 | under 200 periods, 250 ps RMS, 1 ns | 9 / 90 periods, 78 / 69 ps RMS, holdover 35 / 67 ps | sys/range_100k_m1, sys/range_100k_m11 |
-| Lock, tracking and holdover at 2 MHz, M = 9 / M = 221 | under 200 periods, 250 ps RMS, 1 ns | 108 / 1,813 periods, 74 / 86 ps RMS, holdover 34 / 56 ps (M = 221 lock missed, see known issues) | sys/range_2m_m9, sys/range_2m_m221 |
-| Tracking at 2 MHz, M = 221, one frame at the new P_NOM before the enable, 30 draws of jitter and ±100 ppm offsets | 250 ps RMS, 1 ns peak | 88 to 231 ps RMS and 163 to 529 ps peak at the frame boundaries, 86 to 235 ps RMS and 205 to 553 ps peak at every valley, lock after 1,590 periods | sys/range_m221_draws (seeds 19 to 26 in `make test`, seeds 1 to 30 with `make sys SYS_TESTS=range_m221_draws SEED=n`) |
+| Carrier-zero error of module 4, M = 16, 4,000 periods from its lock, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 170 / 150 / 169 ps RMS, 488 / 489 / 488 ps peak | sys/chain_4_m16 |
+| Carrier-zero error of module 4, M = 8, seeds 1 / 2 / 3 | 250 ps RMS, 1 ns peak | 109 / 167 / 143 ps RMS, 424 / 424 / 814 ps peak | sys/chain_4_m8 |
+| One module fed as module 4 of a four-hop chain, 2 MHz, M = 16, 400 ps RMS edge jitter, latency 2,870 to 2,910 cycles (seeds 1 to 10) or 3,400 to 3,480 cycles (seeds 1 to 4), at NPH = 4, FINE_W = 5 and NPH = 8, FINE_W = 6 | lock under 200 periods, 250 ps RMS, 1 ns peak over 4,000 periods | lock after 182 to 184 periods; 77 to 213 ps RMS and 238 to 658 ps peak at every seed of both builds | sys/chain_end, sys/chain_end_late |
+| Carrier-zero error, first 4,000 periods after lock, one module, seeds 1 to 5 | 250 ps RMS, 1 ns peak | 60 to 83 ps RMS, 256 to 399 ps peak | sys/track_from_lock |
+| Eight modules, 32 phases | every module locked, carriers at g·T/32, 1 ns peak | locked by 180 periods, sequences agree, valleys in order, 672 ps worst valley error (probe seeds miss, see known issues) | sys/chain_8 |
+| Frames reported after the next local boundary, four modules at M = 8 and 1.2 MHz (module 4 reports 646 cycles after it) | every boundary after a step gets its window (section 6.3) | 41 of 41 windows after steps accepted, every module's registers equal to the model's after each window, lock after 84 to 116 periods | sys/step_window_chain |
+| Holdover error after 16 missed frames | under 1 ns | 40 ps peak, 20 ps RMS | sys/holdover_16 |
+| Lock, tracking and holdover at 100 kHz, M = 1 / M = 11 | under 200 periods, 250 ps RMS, 1 ns | 11 / 112 periods, 66 / 85 ps RMS, holdover 53 / 45 ps | sys/range_100k_m1, sys/range_100k_m11 |
+| Lock, tracking and holdover at 2 MHz, M = 9 / M = 221 | under 200 periods, 250 ps RMS, 1 ns | 125 / 2,254 periods, 76 / 107 ps RMS, holdover 50 / 139 ps (M = 221 lock missed, see known issues) | sys/range_2m_m9, sys/range_2m_m221 |
+| Tracking at 2 MHz, M = 221, one frame at the new P_NOM before the enable, 30 draws of jitter and ±100 ppm offsets | 250 ps RMS, 1 ns peak | 79 to 203 ps RMS and 143 to 393 ps peak at the frame boundaries, 71 to 198 ps RMS and 173 to 416 ps peak at every valley, lock after 2,032 periods | sys/range_m221_draws (seeds 19 to 26 in `make test`, seeds 1 to 30 with `make sys SYS_TESTS=range_m221_draws SEED=n`) |
 | Calibrated minus true hop delay, 8 exchanges, FINE_W = 4 / 5 / 6 | section 12.4 bound, 249 ps at FINE_W = 5 for the terms that the testbench models | without jitter 6 / 11 / 10 ps worst, with 200 ps RMS jitter 141 / 76 / 84 ps worst | sys/cal_sweep |
 | Phase count 8 to 3, two modules | within 32 periods, pulses within one fine step | 27 periods, 0 fine steps | sys/respread_8_3 |
 | Phase count 3 to 8, and 2 to 16 then 15 during the re-spread | no collision, pulses within one fine step | 29 and 36 periods, 0 fine steps | sys/respread_3_8, sys/respread_2_16_15 |
 | Receiver front end enabled, M = 16, after calibration | under 15 % | 13.7 % at every module of the four-module chain | sys/chain_4_m16, sys/rx_on_time |
 | Down receiver enabled during and after calibration | none stated | about 20 % during the run, 0 % after | sys/chain_4_m16 |
-| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, M = 16 | under 5 % | 2.66 % at NPH = 4, 4.21 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
+| Flops with an enabled clock per cycle, outside the carrier counters and link samplers, M = 16 | under 5 % | 2.64 % at NPH = 4, 4.18 % at NPH = 8, FINE_W = 6 | sys/enabled_flops |
 | Fault input to gates off | 6 cycles | 3 cycles | sys/fault |
-| Module reset alone in a locked chain | under 200 periods | 128 periods | sys/module_reset_alone |
-| Two-module chain at M·T = 2,160 / 2,048 cycles, the least a chain allows | under 200 periods, 250 ps RMS, 1 ns peak, no forwarded frame delayed | 183 / 174 periods, module 2 at 120 / 97 ps RMS, 541 / 566 ps peak, every frame launched 958 to 960 cycles after its leading edge | sys/chain_2m_m9, sys/chain_2_mt2048 |
+| Module reset alone in a locked chain | under 200 periods | 160 periods | sys/module_reset_alone |
+| Two-module chain at M·T = 2,160 / 2,048 cycles, the least a chain allows | under 200 periods, 250 ps RMS, 1 ns peak, no forwarded frame delayed | 183 / 174 periods, module 2 at 98 / 90 ps RMS, 281 / 175 ps peak, every frame launched 958 to 960 cycles after its leading edge | sys/chain_2m_m9, sys/chain_2_mt2048 |
 | Module below enabled after a failed first run | CORR_VALID clear until a run is done, repeat after 64 frames | clear on all 77 frames before the run, repeat on the 64th frame, done 1,040 periods after the enable | sys/cal_below_late |
-| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +50.0 ps (40,197 cells, 9,029 flops, 6,291 µm²); the launch skew check is left to the layout (see known issues) | make synth |
-| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +10.1 / +32.4 ps, hold +46.1 / +9.5 ps; the setup figures are those of the launch skew check | make pnr |
-| Launch delay of `dn_tx_o` minus that of `up_tx_o`, WC and BC | within ±50 ps (section 12.4) | +12.2 / +4.5 ps (382.6 − 370.4 ps and 201.1 − 196.6 ps, latest rising edges) | make pnr |
-| Router DRC violations, unrouted nets | 0 | 0, 0 (44,628 cells, 6,678 µm² in a 12,531 µm² core) | make pnr |
+| Setup slack at 480 MHz, slow corner, netlist timing with the estimated clock tree | 0 ps or more | +50.0 ps (40,999 cells, 9,111 flops, 6,401 µm²); the launch skew check is left to the layout (see known issues) | make synth |
+| Setup / hold slack after routing, WC and BC | 0 ps or more | setup +21.6 / +38.9 ps, hold +41.5 / +8.6 ps; the setup figures are those of the launch skew check | make pnr |
+| Launch delay of `dn_tx_o` minus that of `up_tx_o`, WC and BC | within ±50 ps (section 12.4) | +11.7 / +3.6 ps (389.3 − 377.5 ps and 198.9 − 195.4 ps, latest rising edges) | make pnr |
+| Router DRC violations, unrouted nets | 0 | 0, 0 (45,365 cells, 6,779 µm² in a 12,762 µm² core) | make pnr |
 | Routed netlist against the RTL | equal | proved | make equiv |
 | Synthesized netlist | passes a lock and pulses test, leaves reset known | sys/pulses passes (1,272 edges), every control output known from the second reset cycle on, over 70 cycles | make gate-sim |
-| Line and branch coverage of the RTL | 90 % | 96.3 % lines, 97.7 % branches, 46 of 50 cover points hit and 4 excluded with reasons | make coverage |
+| Line and branch coverage of the RTL | 90 % | 96.7 % lines, 97.7 % branches, 46 of 50 cover points hit and 4 excluded with reasons | make coverage |
 
 The enabled-flop share counts every flop except those named in section 1.3 of
 the specification. A gated flop counts in each cycle in which its gate is
@@ -140,13 +141,12 @@ decide them, the model leaves some fields unchecked next to a step, and the
 chain targets below are missed.
 
 - The constrained-random soak tests (sys/soak_single and sys/soak_chain2)
-  pass at seeds 1 to 3 at the shipped build in CI. Outside CI, with the
-  current lock gains and model, soak_single passes at seeds 1 to 16 and
-  soak_chain2 at every seed but 4 and 15 at the shipped build. Both pass at
-  seeds 1 to 6 at NPH = 8, FINE_W = 6, and at NPH = 1, FINE_W = 4 except
-  soak_chain2 seed 2. Every earlier disagreement was a fault of the model
-  or the test and is mended. No run showed an overlap, a dead-time breach, a
-  watchdog or a hang. The runs four times as long were not repeated.
+  pass at seeds 1 to 3 at the shipped build in CI. Outside CI, with the fit
+  acquisition, soak_single passes at seeds 4 to 8 and soak_chain2 at seeds 5
+  to 8. Seeds 9 to 16, the NPH = 1 and NPH = 8 probe seeds and the runs four
+  times as long were not repeated with it. Every earlier disagreement was a
+  fault of the model or the test and is mended. No run showed an overlap, a
+  dead-time breach, a watchdog or a hang.
 - soak_chain2 seeds 4 and 15 stop on a timing ambiguity of the model. At
   seed 4 a calibration request is taken next to the cycle in which a window
   opens, where the receiver may take an edge in n + 2 to n + 4 and the
@@ -155,8 +155,10 @@ chain targets below are missed.
   the model knows the report cycle only to within one cycle. The test does
   not keep its stimulus clear of these cases. chain_4 at NPH = 8,
   FINE_W = 6 (seeds 1 and 2, outside CI) stops on the second kind, at the
-  phase step of module 4. At seed 3 module 4 of that run peaks at 1,238 ps
-  against 1 ns, and its cause was not followed.
+  phase step of module 4. With the fit acquisition soak_chain2 seed 4 also
+  reads the staged period word of an acquire step new in the cycle after
+  D + 17, as section 6.1 gives, where the model expects the old one, which
+  points to the read timing of the model or the test and was not traced.
 - Two questions are open in the specification. Whether a valley in cycle S
   or just after it passes at its old time: the RTL lets it pass, and the
   model leaves STATUS.SEQ, PERIOD_IDX and PHASE_STATUS.ACTIVE unchecked for
@@ -176,60 +178,43 @@ chain targets below are missed.
   phase started by a re-spread that could lose its first valley, a window
   held past its end by a frame already in decode, and a forwarded frame that
   could carry CORR_VALID with the old hop delay.
-- One module fed as module 4 of a four-hop chain at 2 MHz and M = 16 misses
-  the tracking targets at chain_end seeds 3 and 5 and chain_end_late seeds 2
-  and 3, at the shipped build and at NPH = 8, FINE_W = 6 (1,072 to 1,516 ps
-  peak, up to 290 ps RMS). These modules lock 29 to 40 ppm off, the
-  frequency error that the two-frame frequency step and the acquire updates
-  leave at lock, and their carriers drift past 1 ns before the hand-over
-  removes it.
-- At M = 8, seed 6 (a probe outside the test list), module 4 reaches 1,205 ps
-  peak against 1 ns, at 185 ps RMS (1,075 ps with the lock gains of the
-  previous release). Its frequency step is off by about 53 ppm, a draw of
-  two timestamps two sigma apart, and the acquire updates before lock remove
-  less than half of it, so the module locks about 31 ppm off and its carrier
-  drifts to 1.2 ns before the hand-over takes the error out.
-- Module 4 of the four-module chain at M = 16 meets 250 ps RMS at seed 3 by a
-  thin margin (248 ps). Its mean offset is the sum of three calibrated hop
-  errors (+28, +45 and +143 ps at that seed), each the mean jitter of the 16
-  edges of its eight exchanges, and a refinement of the first run was
-  reviewed and not taken (design review, section 6).
-- In the eight-module chain six modules put a valley 1,068 to 1,376 ps from
-  g·T/32 right after the last module locks, against 1 ns (four modules at
-  1,009 to 1,188 ps with the lock gains of the previous release, which the
-  tracking at M = 221 needed changed). At seeds 2 to 12 outside the test
-  list the valley target is also missed at seeds 2, 5, 7 and 9 (worst 1,978,
-  1,134, 2,109 and 1,246 ps), and the last module locks after 260, 228, 244
-  and 210 periods at seeds 4, 5, 6 and 9 against 200. The cause is a
-  frequency error held at lock (seed 1: 9 to 19 ppm at modules 4 to 8). The
-  timestamp noise of a module is the sum of the edge jitter of every hop
-  above it, so it grows along the chain and is shared by the modules below a
-  hop, which miss together. It enters the integrator through the two-frame
-  frequency step and through each re-step, which sets the phase from one
-  frame's timestamp before the next acquire update integrates it, and the
-  four to six acquire updates before lock remove only part of it. Two
-  changes of the acquisition were tried on the reference model fed by the
-  RTL chain: no re-step after the frequency step, and in addition a
-  least-squares update over the first three timestamps. Both lowered the
-  error at most seeds, but the first made seed 5 (1,942 ps) and the
-  four-module seed 6 worse, because that re-step also takes out the jump of
-  the correction when an upstream module sets its frequency, and the second
-  moved the last lock past 200 periods at seeds 1 and 9. Neither was taken.
-  Earlier tries (a lower LOCK_THRESH, a lock count that restarts on drift)
-  did not meet both targets either. A frequency fit over every frame since
-  the phase step, across the jumps of the correction, would be needed, which
-  is a new acquisition. The repair of the step windows changes none of these
-  figures, because no frame of these tests is reported after the next local
-  boundary.
+- At M = 8 the four-module chain misses the peak target at module 4 at two
+  probe seeds outside the test list, 4 and 6 (1,010 and 1,205 ps against
+  1 ns, at 178 and 228 ps RMS); seeds 1 to 3 and 5 pass. At seed 6 the
+  frequency step reads two timestamps about two sigma apart (53 ppm off),
+  the residence that the modules above convert moves the correction by
+  about 15 fine steps in the next frame when they take their own frequency
+  steps, which the fit reads as slope, and the CORR_VALID re-step at j = 8
+  leaves only three acquire steps before the lock, which is taken 34 ppm
+  off. The hand-over then takes some 230 periods to remove it.
+- In the eight-module chain every valley lies within 1 ns of g·T/32 at the
+  test seed (672 ps worst), but at probe seeds 2, 7 and 9 the last modules
+  miss (1,017, 1,342 and 2,254 ps, at modules 6 to 8). The timestamp noise
+  of a module is the sum of the edge jitter of every hop above it (about
+  570 ps RMS at module 8), and the modules above it take their frequency
+  steps in the frame before j = 4 and move the correction by about 6 fine
+  steps each at 200 ppm (25 fine steps at module 8 of seed 9), which the
+  fit takes as slope. A rule on the correction field and a re-step at
+  j = 4 with a fit of two phases were tried and not taken (design review,
+  section 11, A3).
+- A hop shorter than 2·LOCK_THRESH (4 ns at FINE_W = 5) that completes its
+  calibration while CORR_VALID is clear is taken into the fit as slope
+  (section 5.3): sys/fit_short_hop misses 1 ns and 250 ps RMS with a hop of
+  40 fine steps (1,478 to 1,498 ps), and with 30 and 63 fine steps at one
+  seed each. These tests and sys/fit_two_hops also miss the lock target,
+  because CORR_VALID comes at j = 10 in their script and its re-step
+  restarts the lock count (246 periods). In sys/fit_two_jumps_valid, two
+  jumps over the threshold with CORR_VALID set, the second takes the
+  frequency step that follows a re-step on the threshold and reads the jump
+  as drift, and the fit starts again, so the module locks after 278 to 326
+  periods, with 2,055 and 1,304 ps peak at seeds 2 and 3.
 - At 2 MHz with M = 221 (the largest M that the reset window allows there) a
-  module locks after 1,813 periods against the 1,768 of eight frames. The
-  200-period lock target cannot be met at that M by the acquisition
-  sequence, which needs about eight frames. The test writes P_NOM just before
-  it sets CTRL.EN, so the first window after the phase step misses (section
-  5.2 of the specification) and a second phase step costs a frame. With one
-  local frame at the new P_NOM before the enable the module locks after 1,580
-  periods. Tracking at that M meets its targets over 30 draws
-  (sys/range_m221_draws).
+  module locks after 2,254 periods against the 2,210 of ten frames, the fit
+  length FIT_MIN of section 5.3. The 200-period lock target cannot be met at
+  that M. The test writes P_NOM just before it sets CTRL.EN, so the first
+  window after the phase step misses (section 5.2 of the specification) and
+  a second phase step costs a frame. Tracking at that M meets its targets
+  over 30 draws (sys/range_m221_draws).
 - The master-time unit keeps ten offset flops and a merged control bit that
   synthesis finds to be sign copies or constant. A version without them
   could not be related to its RTL by the equivalence check, so the unit is
@@ -273,11 +258,6 @@ chain targets below are missed.
 - A window whose end has already passed when it starts, while a frame is in
   decode, ends at once as a miss. The specification gives no decision cycle
   for that case.
-- In acquisition a re-step on the threshold keeps the loop's own phase error,
-  so a loop error close to the threshold can hold a module in re-steps for
-  several frames (212 periods to relock in one soak run against 200). Moving
-  by the whole error was reviewed and needs three fixes before it can be
-  taken (design review, section 7).
 - A module that locks while the rest of the chain re-spreads took the new
   phase count at once in ACQUIRE and starts its added phases before k_a + D,
   where a moving phase of another module can pass over them (design review,
